@@ -1,0 +1,845 @@
+..
+   ==========================================================================
+   interface.rst
+   Ports, streams, records, codes and measurement definitions
+   ==========================================================================
+
+#############################
+Gilleleje-PSK interface
+#############################
+
+Gilleleje-PSK measures up to 32 QPSK pilot channels that share one sample
+stream. For every channel it reports the carrier frequency by pilot
+phase-slope regression, the code phase to better than 1/64 chip and the
+level, and it closes an AGC loop through the channelizer that feeds it. This
+document specifies everything that is seen at the ports and registers. The
+reference model and the top-level tests are written from it.
+
+1. Clock, reset and builds
+==========================
+
+The block has one clock, ``i_clk``, at 384 MHz, and one synchronous
+active-low reset, ``i_rst_n``. APB runs on the same clock. While
+``i_rst_n`` is low the block accepts no transfer: ``s_axis_sample_tready``
+and ``pready`` are low, and ``m_axis_gain_tvalid`` and ``m_axis_rec_tvalid``
+are low. The first clock edge with ``i_rst_n`` high may carry a sample, an
+APB access and an output transfer. After reset every channel is idle, every
+sample index is zero and every register holds its reset value.
+
+The parameters of ``glj_top`` are listed below. The shipped builds are the
+default build and the build with ``ACQ_EN = 0`` and ``FLL_EN = 0``.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_CHANNELS``
+     - 32
+     - Number of channels, 1 to 32 (smaller values for formal runs and layout)
+   * - ``ACQ_EN``
+     - 1
+     - 1 includes blind acquisition (``glj_acq``)
+   * - ``FLL_EN``
+     - 1
+     - 1 closes the frequency loop into the NCO, 0 leaves the NCO at its
+       programmed frequency and reports the regression alone
+
+2. Ports
+========
+
+The ports are listed in the following table.
+
+.. list-table:: Ports of glj_top
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axis_sample_tvalid``
+     - in
+     - 1
+     - Sample valid
+   * - ``s_axis_sample_tready``
+     - out
+     - 1
+     - High whenever ``i_rst_n`` is high
+   * - ``s_axis_sample_tdata``
+     - in
+     - 32
+     - I in [15:0], Q in [31:16], two's complement
+   * - ``s_axis_sample_tuser``
+     - in
+     - 5
+     - Channel number
+   * - ``m_axis_gain_tvalid``
+     - out
+     - 1
+     - Gain word valid
+   * - ``m_axis_gain_tready``
+     - in
+     - 1
+     - Gain word accepted
+   * - ``m_axis_gain_tdata``
+     - out
+     - 32
+     - Gain in [15:0] (1/64 dB, two's complement), apply index in [31:16]
+   * - ``m_axis_gain_tuser``
+     - out
+     - 5
+     - Channel number
+   * - ``m_axis_rec_tvalid``
+     - out
+     - 1
+     - Record word valid
+   * - ``m_axis_rec_tready``
+     - in
+     - 1
+     - Record word accepted
+   * - ``m_axis_rec_tdata``
+     - out
+     - 128
+     - Record word
+   * - ``m_axis_rec_tlast``
+     - out
+     - 1
+     - Last word of a record
+   * - ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``,
+       ``pprot``
+     - in
+     - 12, 1, 1, 1, 32, 4, 3
+     - APB4 request
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 response
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, OR of enabled pending causes
+
+Both output streams follow AXI4-Stream: a word that is presented is held
+unchanged until it is accepted.
+
+3. Sample stream and sample index
+=================================
+
+Every accepted sample belongs to the channel in TUSER. Samples of one channel
+are nominally two per chip at 3.84 Mcps, 7.68 Msps. The block accepts one
+sample per clock in any channel order, including runs of one channel.
+
+Every channel keeps a 32-bit sample index. It is zero after reset and
+increases by one with every accepted sample of that channel, whether the
+channel is running or not. Index *n* below always means the channel's own
+index. It wraps modulo 2^32.
+
+4. Codes
+========
+
+4.1 Code definition
+-------------------
+
+Each channel has an I code and a Q code. Each is a Galois LFSR sequence of
+degree *d* (2 to 25, one degree for both codes) with generator polynomial
+
+   g(x) = x^d + g_{d-1} x^{d-1} + ... + g_1 x + g_0,
+
+whose coefficients g_0 to g_{d-1} are bits 0 to d-1 of the POLY register
+field. The seed is a non-zero polynomial of degree below *d* held the same
+way. The state of chip *k* is
+
+   s_k = seed · x^k mod g(x)   over GF(2),
+
+and the chip bit b_k is the coefficient of x^{d-1} in s_k. In register terms
+s_{k+1} = ((s_k << 1) and (2^d - 1)) xor (b_k ? POLY : 0). The code is
+truncated to its period *P* (2 to 2^25 - 1): it runs through chips 0 to
+P - 1 and then restarts from the seed. A period longer than the sequence's
+own period simply repeats the sequence. The chip value is a = 1 - 2b, and
+the complex pilot chip is c_k = a_{I,k} + j a_{Q,k}.
+
+4.2 Code phase
+--------------
+
+The code phase at an instant is a real number in [0, P): its integer part
+names the chip whose pulse peak is nearest below and its fraction the
+position towards the next peak. Chip *k*'s pulse peak is at code phase *k*.
+A received pilot with delay tau (chips) has true code phase
+phi(n) = phi_0 + n/2 - tau (mod P) at sample *n*. Code phases in
+registers and records are unsigned 25.16 fixed point (chips).
+
+5. Channel operation
+====================
+
+5.1 States
+----------
+
+Each channel is in one of the states idle, starting, acquire, pull-in,
+track and lost. A channel leaves reset idle.
+
+.. list-table:: Channel states
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Meaning
+   * - Idle
+     - 0
+     - Not running. Configuration may be written.
+   * - Starting
+     - 1
+     - START_AT accepted, LFSR jump in progress or start armed at the head
+   * - Acquire
+     - 2
+     - Queued for or under blind acquisition (ACQ_EN = 1)
+   * - Pull-in
+     - 3
+     - Running with per-segment loop updates
+   * - Track
+     - 4
+     - Running with per-interval FLL updates, producing track records
+   * - Lost
+     - 5
+     - Lock lost. The channel is not running.
+
+5.2 Generation
+--------------
+
+Every channel carries a 4-bit generation. It is zero after reset and
+increases by one (modulo 16) with every START_AT, START_ACQ and STOP that is
+accepted and with every entry to lost. Every record carries the generation of
+the run that produced it, so software can tell the records of a stopped run
+from those of the new one.
+
+5.3 START_AT
+------------
+
+START_AT starts the channel at the programmed start index S with the
+programmed start code phase phi_S (registers CH_START_INDEX,
+CH_START_CHIP, CH_START_FRAC). It is accepted only in idle and lost and only
+with a valid configuration (section 9.3). The block computes the LFSR states
+of the first chip, c_1 = ceil(phi_S) mod P, then arms the start. The sample
+with index S starts the channel in pull-in: its local code phase is phi_S.
+
+The start is refused, and the channel returns to idle with a
+start-refused event, when the armed index has already passed. Passed is
+decided modulo 2^32 on every sample of the channel while the start is armed:
+the sample with index n refuses the start when (S - n) mod 2^32 >= 2^31,
+starts the channel when n = S, and otherwise leaves it armed. An arm that is
+written on the clock on which a sample of the channel is at the head applies
+from the next sample of that channel on. The arm is in place at most
+jump latency plus 6 clocks after the command (under 70 clocks) when no other
+start is queued, and each start queued ahead of it adds one jump, so S must
+lie far enough ahead of the current index to cover the queue.
+
+5.4 STOP
+--------
+
+STOP is accepted in every state other than idle. It acts at once: the channel
+is idle when the APB write completes, any armed start, jump or acquisition
+of the channel is cancelled, and no record of the stopped run is written
+after the stopped event record. Results of the stopped run still in the
+block are dropped by their generation.
+
+5.5 Pull-in, track and lost
+---------------------------
+
+In pull-in the DLL and the FLL update once per segment. The per-segment lock
+count (section 7.6) decides the state. A channel in pull-in enters track on
+the segment whose lock count reaches LOCK_TRACK. That decision, made from
+segment k, takes effect at segment k + 2: segment k + 2 is the first segment
+of track interval 0. No FLL update is made from segment k + 1, so the NCO
+frequency is constant over every track interval. In track the FLL updates
+once per interval from the regression. A channel in track whose lock count
+falls to zero enters lost: it stops, raises the lock-lost event and the
+interrupt. A channel in pull-in whose segment number reaches PULLIN_LIMIT
+without a track decision also enters lost.
+
+6. Sample processing
+====================
+
+This section defines what the block computes from a channel's samples. The
+reference model computes the same in double precision.
+
+6.1 Upsampling and interpolation
+--------------------------------
+
+Let x[n] be the channel's complex samples, with x[n] = 0 for every n before
+the channel's start sample. An upsampled sequence u at four samples per chip
+is formed. Its even samples are the input samples, u[2n] = x[n], and its odd
+samples come from a half-band filter:
+
+   u[2n+1] = sum_{k=0}^{3} h_k (x[n-k] + x[n+1+k]),
+
+with h_0 = 39739, h_1 = -8869, h_2 = 2222, h_3 = -324, all times 2^-16.
+Sample u[m] lies at time m/2 in input-sample units.
+
+The value at a real time t (input-sample units) is the cubic Lagrange
+interpolation through the four u samples around it. With p = 2t,
+m_0 = floor(p) and mu = p - m_0, and y_j = u[m_0 + j] for j = -1..2:
+
+   c_3 = (y_2 - y_-1)/6 + (y_0 - y_1)/2
+   c_2 = (y_-1 + y_1)/2 - y_0
+   c_1 = y_1 - y_2/6 - y_0/2 - y_-1/3
+   v(t) = ((c_3 mu + c_2) mu + c_1) mu + y_0
+
+The interpolation at four samples per chip removes the early-late bias that
+a cubic at two samples per chip has with the 0.22 roll-off pulse.
+
+6.2 Chips, early, prompt and late
+---------------------------------
+
+Chip c of the local code is centred at time t_c. The start sample S with
+start code phase phi_S gives the first chip c_1 = ceil(phi_S) (mod P) at
+t_{c_1} = S + 2 (c_1' - phi_S), where c_1' = ceil(phi_S) before the modulo.
+Each later chip is centred at t_{c+1} = t_c + 2 + r, where r is the DLL rate
+in force for chip c + 1 (samples per chip). The half-spacing d is
+CH_SPACING/64 chip. For every chip
+
+   E_c = v(t_c - 2d),   P_c = v(t_c),   L_c = v(t_c + 2d).
+
+Chip c is evaluated on the sample n_c = floor(t_c) + 6. Chips are counted
+from c_1: the first 256 form segment 0, the next 256 segment 1, and so on.
+The chip numbered 128 within a segment is its middle chip, and the time of
+its centre, t_mid, is kept for the segment.
+
+6.3 Derotation
+--------------
+
+The NCO of a channel has a 32-bit phase theta (unit 2^-32 cycle). It is zero
+on the channel's start sample and advances by the frequency
+f_n = CH_NCO_FREQ + C_n after every sample of the channel, where C_n is the
+FLL correction in force (section 7.4; zero with FLL_EN = 0 and zero in
+acquire). The values of chip c are derotated with the phase of the sample
+that evaluates it:
+
+   E'_c = E_c e^{-j 2 pi theta_{n_c}}, and likewise P'_c and L'_c.
+
+In acquire, every input sample x[n] is derotated with theta_n and passed to
+the acquisition capture.
+
+6.4 Correlation
+---------------
+
+For each segment j of the channel
+
+   E_j = sum_c E'_c conj(c_c), P_j = sum_c P'_c conj(c_c),
+   L_j = sum_c L'_c conj(c_c),
+
+over the segment's 256 chips, where c_c is the pilot chip at the chip's code
+index (c mod P).
+
+7. Loops and measurements
+=========================
+
+Every loop update computed from unit k (a segment, or an interval in track)
+takes effect from the first chip of unit k + 2. The DLL unit is always the
+segment. The FLL unit is the segment in pull-in and the interval in track.
+
+7.1 Phase and magnitude
+-----------------------
+
+For segment j, theta_j is the angle of P_j in turns and |E_j|, |P_j|,
+|L_j| are the magnitudes, expressed in units of 2^11 of the correlation sum
+and saturated to 16 bits. The block computes them with a 16-iteration
+vectoring CORDIC, the angle to within 2 LSB of a 16-bit turn.
+
+7.2 Phase unwrap
+----------------
+
+The segment phases are unwrapped against a second-order prediction. The
+tracker keeps a phase estimate a and a slope w (turns, turns per segment),
+both zero at the start. For each segment
+
+   pred = a + w
+   phi_j = pred + wrap(theta_j - pred)      (wrap to [-1/2, 1/2))
+   e = phi_j - pred
+   a = pred + e/2
+   w = w + e/8
+
+and phi_j is the unwrapped phase. The tracker runs through pull-in and track
+without reset.
+
+7.3 DLL
+-------
+
+The DLL discriminator of segment j is D_j = (|L_j| - |E_j|) / (|L_j| + |E_j|)
+(zero when both are zero). The DLL keeps an integrator I (samples per chip),
+zero at start. From segment j
+
+   I = I + DLL_KI · D_j · 2^-29
+   r = I + DLL_KP · D_j · 2^-21
+
+and r takes effect from the first chip of segment j + 2. The rate is held at
+zero in acquire and is saturated to ±2^-3 sample per chip.
+
+7.4 FLL
+-------
+
+The FLL keeps a correction C and a drift term R (both in NCO units,
+2^-32 cycle per sample), zero at start. In pull-in the error of segment j is
+
+   err_j = wrap(theta_j - theta_{j-1}) · 2^32 / 512,
+
+(zero for the first segment), and
+
+   R = R + FLL_KI_PULLIN · err_j · 2^-24
+   C = C + FLL_KP_PULLIN · err_j · 2^-16 + R
+
+takes effect from segment j + 2. In track the error of interval k is the
+regression residual err_k = F_k (section 7.5) in NCO units and the same
+update with FLL_KP_TRACK and FLL_KI_TRACK takes effect from interval k + 2.
+The correction is saturated to ±2^31. With FLL_EN = 0 the correction stays
+zero.
+
+7.5 Interval measurement
+------------------------
+
+A track interval has N = INTERVAL_N segments (1 to 150), j = 0..N-1. With
+the unwrapped phases phi_j (turns), the regression slope is
+
+   s = 12 (sum_j j phi_j - (N-1)/2 sum_j phi_j) / (N (N^2 - 1))   turns per segment
+
+(s = 0 for N = 1), and the residual frequency in NCO units is
+F = s · 2^32 / 512. The record's frequency is f_base + C + F, where C is the
+correction in force over the interval.
+
+The coherent timing residual is
+
+   rho = DISC_GAIN · 2^-12 · sum_j Re{(L_j - E_j) conj(P_j)} / sum_j |P_j|^2   chips.
+
+The record's code phase refers to the interval's middle. With m = floor(N/2),
+t_j the middle-chip time of segment j, c_m the code index of the middle chip
+of segment m, S_ref = floor(t_m) and t_bar = (1/N) sum_j t_j,
+
+   phi_rec = c_m + 256 ((N-1)/2 - m) - (t_bar - S_ref)/2 - rho   (mod P).
+
+This is the average of the local code phase over the interval plus the
+average residual, referred to sample S_ref, so a code phase that settles
+within the interval is not reported at its end value.
+
+7.6 Lock
+--------
+
+A segment is good when |P_j| >= LOCK_THRESHOLD. The lock count starts at
+zero, increases by one on a good segment up to LOCK_MAX and decreases by one
+on any other segment down to zero. The FLL lock flag is set when the last
+FLL error magnitude is below FREQ_LOCK_THRESHOLD.
+
+8. AGC and gain words
+=====================
+
+8.1 Power and gain
+------------------
+
+The AGC of a channel runs while its enable bit in AGC_ENABLE is set,
+whatever the tracking state. It measures blocks of L = 2^AGC_BLOCK_LOG2
+samples (128 to 1,024) of the channel's input:
+
+   P_B = (1/L) sum_n (I_n^2 + Q_n^2)        (I, Q in LSB units)
+
+and its level in 1/64 dB, lev = 64 · 10 log10(P_B), computed by log2 with
+a leading-one detector and a 64-entry table interpolated linearly. Blocks
+start at the sample on which the enable is first seen. The error is
+e = AGC_SETPOINT - lev (1/64 dB). If more than AGC_SAT_LIMIT component values
+of the block were at full scale (+32767 or -32768), the update is
+-AGC_ATTACK_STEP instead of the loop below. Otherwise, with an integrator J,
+
+   J = J + AGC_KI · e · 2^-16
+   g = g + AGC_KP · e · 2^-8 + J
+
+and g is saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]. g starts at zero when the
+AGC is enabled. The channelizer applies 10^(g/(64 · 20)) to the amplitude.
+
+8.2 Gain words
+--------------
+
+At the end of a block whose last sample has index n, the word (g, A) is
+formed with A = (n + 256) mod 2^16. One word per channel is kept. A newer word
+replaces a pending word that has not been presented, and the replacement is
+counted. Presented words are held until accepted. When a pending word is
+presented and its index has already arrived (the channel's next sample index
+minus A, modulo 2^16, is below 2^15), A is re-stamped to the channel's next
+sample index plus 256 and the word is counted as late. Channels are served
+round robin.
+
+The channelizer accepts a word with index A when the channel's next sample
+index is n. Let D = (A - n) mod 2^16. If D <= 256 the gain applies from the
+sample whose index is congruent to A; otherwise it applies from sample n.
+
+9. Registers
+============
+
+9.1 Map
+-------
+
+All registers are 32 bits wide at word addresses. Global registers occupy
+0x000 to 0x0FC, and channel ch's bank starts at 0x800 + 0x40 · ch. The
+global registers are listed below.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x474C4A50
+     - Block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Major [31:16], minor [15:0]
+   * - 0x008
+     - BUILD
+     - RO
+     - build
+     - NUM_CHANNELS [5:0], ACQ_EN [8], FLL_EN [9]
+   * - 0x010
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - Pending causes (section 9.4)
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Cause enables
+   * - 0x018
+     - IRQ_RAW
+     - RO
+     - 0
+     - Pending causes before enable
+   * - 0x01C
+     - REC_DROPPED
+     - RO
+     - 0
+     - Records dropped whole, saturating
+   * - 0x020
+     - INTERVAL_N
+     - RW
+     - 150
+     - N [7:0], 1 to 150
+   * - 0x024
+     - DLL_KP
+     - RW
+     - 256
+     - [15:0]
+   * - 0x028
+     - DLL_KI
+     - RW
+     - 200
+     - [15:0]
+   * - 0x02C
+     - FLL_KP_PULLIN
+     - RW
+     - 4096
+     - [15:0]
+   * - 0x030
+     - FLL_KI_PULLIN
+     - RW
+     - 4096
+     - [15:0]
+   * - 0x034
+     - FLL_KP_TRACK
+     - RW
+     - 32768
+     - [15:0]
+   * - 0x038
+     - FLL_KI_TRACK
+     - RW
+     - 4096
+     - [15:0]
+   * - 0x03C
+     - DISC_GAIN
+     - RW
+     - 4386
+     - [15:0], chips per unit of discriminator times 2^12
+   * - 0x040
+     - LOCK_THRESHOLD
+     - RW
+     - 100
+     - [15:0], prompt magnitude
+   * - 0x044
+     - LOCK_CFG
+     - RW
+     - 0x04002040
+     - LOCK_MAX [7:0], LOCK_TRACK [15:8], PULLIN_LIMIT [31:16] segments
+   * - 0x048
+     - FREQ_LOCK_THRESHOLD
+     - RW
+     - 0x00010000
+     - NCO units
+   * - 0x050
+     - AGC_ENABLE
+     - RW
+     - 0
+     - One bit per channel
+   * - 0x054
+     - AGC_SETPOINT
+     - RW
+     - 4818
+     - [15:0] 1/64 dB of P_B (4818 is an rms of 4096 per component)
+   * - 0x058
+     - AGC_CFG
+     - RW
+     - 0x0000000A
+     - AGC_BLOCK_LOG2 [3:0] (7 to 10)
+   * - 0x05C
+     - AGC_GAINS
+     - RW
+     - 0x00000100
+     - AGC_KP [15:0], AGC_KI [31:16]
+   * - 0x060
+     - AGC_SAT
+     - RW
+     - 0x00C00010
+     - AGC_SAT_LIMIT [15:0], AGC_ATTACK_STEP [31:16] (1/64 dB)
+   * - 0x064
+     - AGC_LIMITS
+     - RW
+     - 0x7FFF8000
+     - AGC_GAIN_MIN [15:0], AGC_GAIN_MAX [31:16]
+
+The channel bank is listed below.
+
+.. list-table:: Channel registers (offset within the bank)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - CH_COMMAND
+     - WO
+     - 
+     - START_AT [0], START_ACQ [1], STOP [2]; exactly one bit per write
+   * - 0x04
+     - CH_STATUS
+     - RO
+     - 0
+     - STATE [2:0], GENERATION [7:4], LOCK_COUNT [15:8]
+   * - 0x08
+     - CH_POLY_I
+     - RW
+     - 0
+     - [24:0]
+   * - 0x0C
+     - CH_POLY_Q
+     - RW
+     - 0
+     - [24:0]
+   * - 0x10
+     - CH_SEED_I
+     - RW
+     - 0
+     - [24:0]
+   * - 0x14
+     - CH_SEED_Q
+     - RW
+     - 0
+     - [24:0]
+   * - 0x18
+     - CH_CODE
+     - RW
+     - 0
+     - DEGREE [4:0], CH_SPACING [13:8] (1/64 chip, reset 8)
+   * - 0x1C
+     - CH_PERIOD
+     - RW
+     - 0
+     - [24:0]
+   * - 0x20
+     - CH_NCO_FREQ
+     - RW
+     - 0
+     - Signed, 2^-32 cycle per sample
+   * - 0x24
+     - CH_START_INDEX
+     - RW
+     - 0
+     - Start sample index
+   * - 0x28
+     - CH_START_CHIP
+     - RW
+     - 0
+     - [24:0] integer part of the start code phase
+   * - 0x2C
+     - CH_START_FRAC
+     - RW
+     - 0
+     - [15:0] fraction of the start code phase
+   * - 0x30
+     - CH_SAMPLE_INDEX
+     - RO
+     - 0
+     - Current sample index
+   * - 0x34
+     - CH_AGC_GAIN
+     - RO
+     - 0
+     - Current gain [15:0]
+   * - 0x38
+     - CH_AGC_COUNTS
+     - RO
+     - 0
+     - Late words [15:0], replaced words [31:16], saturating; cleared when
+       the AGC is enabled
+
+9.2 Access rules
+----------------
+
+Reads of write-only fields return zero. PSLVERR is set, and the write has no
+effect, for an unmapped or unaligned address (a channel bank at or above
+NUM_CHANNELS is unmapped; a refused read returns zero), a write to a read-only register, a
+configuration write to a channel that is not idle or lost, and a command that
+is invalid in the current state or build (START_AT or START_ACQ while
+running, START_ACQ with ACQ_EN = 0, STOP in idle, more or fewer than one
+command bit, that is a CH_COMMAND value other than 1, 2 or 4) or whose
+configuration is invalid. PSTRB must be all ones on
+writes; a partial write is refused with PSLVERR. PPROT is ignored. Every
+access completes in two cycles (no wait states).
+
+9.3 Valid configuration
+-----------------------
+
+A start is refused with PSLVERR when DEGREE is outside 2 to 25, PERIOD is
+outside 2 to 2^25 - 1, CH_SPACING is outside 2 to 32, either seed is zero or
+has a bit at or above DEGREE, either polynomial has a bit at or above DEGREE,
+the start chip is at or above PERIOD, or INTERVAL_N is outside 1 to 150.
+
+9.4 Interrupt causes
+--------------------
+
+IRQ_STATUS bits are: start refused [0], lock lost [1], record dropped [2],
+gain word late [3], saturation [4], acquisition done [5], acquisition failed
+[6], capture aborted [7]. A cause sets its IRQ_RAW bit when the event
+happens. IRQ_STATUS reads IRQ_RAW masked by IRQ_ENABLE. Writing one to an
+IRQ_STATUS bit clears the cause whether it is enabled or not; an event in the
+same cycle as the clear leaves it set. ``o_irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE is set.
+
+10. Records
+===========
+
+Records leave ``m_axis_rec`` as one or more 128-bit words, with TLAST on the
+last. The type is in bits [127:124] of the first word. A channel's records
+are in event order. A record that does not fit in the record FIFO is dropped
+whole, REC_DROPPED counts it and the record-dropped cause is raised.
+
+.. list-table:: Track record, word 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [127:124]
+     - Type, 1
+   * - [123:119]
+     - Channel
+   * - [118:115]
+     - Generation
+   * - [111:96]
+     - Interval number since track entry
+   * - [95:88]
+     - N, segments in the interval
+   * - [82]
+     - Saturation in the interval
+   * - [81]
+     - Code lock (lock count above zero at the interval's end)
+   * - [80]
+     - FLL lock flag
+   * - [79:64]
+     - Mean prompt magnitude
+   * - [63:32]
+     - S_ref, the sample index the code phase refers to
+
+.. list-table:: Track record, word 1
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [127:88]
+     - Frequency, signed, 2^-40 cycle per sample
+   * - [87:47]
+     - Code phase phi_rec, 25.16 chips
+
+.. list-table:: Event record, one word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [127:124]
+     - Type, 2
+   * - [123:119]
+     - Channel
+   * - [118:115]
+     - Generation
+   * - [111:108]
+     - Event: started 1, start refused 2, track 3, lock lost 4, stopped 5
+   * - [95:64]
+     - Sample index of the event: the start index, the last sample of the
+       deciding segment, or CH_SAMPLE_INDEX on the clock of a STOP
+   * - [63:48]
+     - Segment number of the deciding segment
+
+Reserved bits are zero.
+
+11. Acquisition
+===============
+
+Blind acquisition belongs to builds with ACQ_EN = 1. It is specified here
+and not yet built: START_ACQ is refused with PSLVERR in every build of this
+release.
+
+START_ACQ starts the channel at its next sample with local code phase 0 and
+the loops frozen, so the local code advances exactly half a chip per sample,
+and queues it. For the channel at the head of the queue the capture takes
+the next 8,192 samples after derotation by the channel's NCO (section 6.3),
+with the first sample's index S0 and local half-chip phase h0, quantised to
+4 bits per component. A window of W chips (1 to min(4,096, P)) from offset
+W0 is searched in batches of 256 half-chip hypotheses with 256-chip coherent
+and 16-fold noncoherent integration. Each cell energy and each straddle
+energy (the sum of two neighbouring correlators) enters one peak list, one
+noise floor and one threshold. Because neighbouring correlators share about
+0.69 of their noise, a straddle cell has about 3.4 times the noise power of
+an ordinary cell, so straddle energies are multiplied by 19/64 before they
+are summed. Peak distance is taken modulo 2P. A detection hands off as a
+start at S0 + L_H(W) with phase h0 + L_H(W) + delta modulo 2P.
+
+12. Where requests meet
+=======================
+
+.. list-table:: Outcomes of simultaneous requests
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Arm and a sample of the same channel on one clock
+     - The sample does not see the arm; later samples do (section 5.3)
+   * - STOP and an in-flight jump, start, segment or record of the channel
+     - STOP wins. Stale results are dropped by generation.
+   * - APB configuration write and a running channel
+     - Refused with PSLVERR
+   * - IRQ_STATUS clear and a new event of the same cause
+     - The bit stays set
+   * - Two channels' records ready on one clock
+     - Order is free across channels; each channel's records stay in order
+   * - Gain words of several channels pending
+     - Served round robin, one word per channel pending
+   * - A gain word and a newer word of the same channel
+     - The newer one replaces the pending word if that has not been presented
