@@ -1,0 +1,311 @@
+..
+   ==========================================================================
+   design_ctrl.rst
+   Design of the head, the control block and the top level
+   ==========================================================================
+
+#####################################
+Head, control and top-level design
+#####################################
+
+The head (``glj_head``) is the first stage of the sample pipeline. It owns
+every per-channel fact that decides whether a sample is processed: the sample
+index, the run mode, the generation and the armed start, all in reset flops.
+The control block (``glj_ctrl``) owns the APB registers, the control copy of
+the configuration, the channel states, the start sequence, the record FIFO
+and the interrupt. ``glj_top`` only wires the units together. Register
+addresses, fields and codes are in ``glj_reg_pkg``.
+
+1. Head
+=======
+
+1.1 Operation
+-------------
+
+Every accepted sample is registered once at the input and decided on the
+next clock, the head clock. On the head clock the channel's index is read,
+attached to the sample and incremented. If a start is armed for the channel,
+the sample starts it when its index equals the armed index and refuses it
+when the armed index minus the sample index, modulo 2^32, is 2^31 or more.
+Either outcome consumes the arm and produces one ``o_start_event``. A start
+takes the run mode and generation of the arm from that sample on. A stop sets
+the run mode to off, clears any arm and takes the new generation. The
+sideband bits are derived from the run mode after the start decision
+(``active`` for any mode but off, ``acq`` for acquire).
+
+Samples whose channel number is at or above ``NUM_CHANNELS`` are dropped at
+the head, which only matters in reduced builds.
+
+1.2 Timing
+----------
+
+The head timing is listed in the following table.
+
+.. list-table:: Head timing
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - ``s_axis_sample_tready``
+     - Equal to ``i_rst_n``, so the first edge after reset can accept a sample
+   * - Latency from acceptance to ``o_head`` and ``o_start_event``
+     - 2 clocks
+   * - Arm or stop sampled on edge *e*
+     - Applies to samples accepted on edge *e* and later
+   * - Arm or stop on the head clock of a sample of its channel
+     - That sample does not see it, the next sample of the channel does
+   * - Arm and stop of one channel on one edge
+     - The stop wins and the arm is lost (the control block never does this)
+
+An arm whose index equals the index of the sample on the head clock is
+therefore refused by the next sample. The control block never arms a channel
+that is already armed. An assertion checks it.
+
+2. Control block
+================
+
+2.1 Structure
+-------------
+
+The control block is split into three modules, listed below.
+
+.. list-table:: Control modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``glj_ctrl``
+     - APB decode, registers, control copy, channel states, stops, mode
+       entries, track notes, drop counter and interrupt
+   * - ``glj_ctrl_load``
+     - Jump queue, jump request and response, pipeline copy load and arm
+   * - ``glj_ctrl_rec``
+     - Per-source record queues, round-robin arbiter, generation and fit
+       checks, record FIFO
+
+2.2 APB access
+--------------
+
+Every access takes two clocks. On the setup clock the address is decoded,
+the static checks are made and read data is registered, so ``prdata`` is
+stable through the access clock. The static checks are an unmapped or
+unaligned address, a write with ``pstrb`` other than all ones, a write to a
+read-only register, a malformed command and a START_AT with an invalid
+configuration (interface section 9.3). On the access clock the state checks
+use the channel state of that clock: configuration writes and START_AT need
+idle or lost, STOP needs any state but idle. A refused write has no effect.
+``pready`` equals ``i_rst_n``.
+
+The rules below refine the interface where it leaves a choice.
+
+.. list-table:: Access rules as implemented
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Address with bit 1 or bit 0 set
+     - Unmapped, PSLVERR, read data zero
+   * - Channel bank of a channel at or above ``NUM_CHANNELS``
+     - Unmapped
+   * - CH_COMMAND value other than 1 or 4 (reserved bits included)
+     - PSLVERR
+   * - START_ACQ in any build
+     - PSLVERR, because acquisition is not integrated yet
+   * - IRQ_STATUS read
+     - Pending causes masked by IRQ_ENABLE
+   * - IRQ_RAW read
+     - Pending causes before the mask
+   * - Write of ones to IRQ_STATUS
+     - Clears those pending causes, enabled or not
+   * - Register field written with a value outside its documented range
+       (INTERVAL_N, AGC_BLOCK_LOG2)
+     - Stored as written. INTERVAL_N is checked at START_AT.
+
+2.3 Channel states
+------------------
+
+Each channel has a state, a 4-bit generation and the lock count of its last
+report. The transitions are listed in the following table. A command to a
+channel wins over a start event, lock report or interval result of the same
+channel on the same clock, which is then ignored.
+
+.. list-table:: State transitions
+   :header-rows: 1
+
+   * - From
+     - Event
+     - To
+     - Generation
+     - Outputs
+   * - Idle, lost
+     - START_AT accepted
+     - Starting
+     - +1
+     - Jump queued, lock count cleared
+   * - Starting
+     - Start event, started
+     - Pull-in
+     - Same
+     - Started record
+   * - Starting
+     - Start event, refused
+     - Idle
+     - Same
+     - Start-refused record and cause
+   * - Pull-in
+     - Lock count at or above LOCK_TRACK
+     - Track
+     - Same
+     - Mode entry, track note, track record
+   * - Pull-in
+     - Segment number at or above PULLIN_LIMIT, no track decision
+     - Lost
+     - +1
+     - Stop, lock-lost record and cause
+   * - Track
+     - Lock count zero
+     - Lost
+     - +1
+     - Stop, lock-lost record and cause
+   * - Any but idle
+     - STOP accepted
+     - Idle
+     - +1
+     - Stop, stopped record
+
+Start events, lock reports and interval results are used only when their
+generation equals the channel's generation and the channel is in the state
+that expects them. Everything else is dropped silently.
+
+Stops to the head leave through a per-channel pending mask, lowest channel
+first, one per clock, so a STOP and a lock loss on one clock both reach the
+head. A channel's arm waits until its own stop has left.
+
+2.4 START_AT sequence
+---------------------
+
+An accepted START_AT places the channel in the jump queue, which holds each
+channel at most once and serves commands in order. A STOP leaves the entry in
+place and marks it void, and a later START_AT of the channel reuses it, so
+the queue cannot overflow. The loader serves one channel at a time:
+
+1. The request to ``glj_jump`` is built from the control copy, with the first
+   chip c_1 = CH_START_CHIP + (CH_START_FRAC != 0), and zero when that equals
+   CH_PERIOD.
+2. While the jump runs, the whole pipeline copy of the channel is written on
+   ``o_cfg_wr``, one field per clock: CFG_POLY_I, CFG_POLY_Q, CFG_SEED_I,
+   CFG_SEED_Q, CFG_DEGREE, CFG_SPACING, CFG_PERIOD, CFG_NCO_FREQ,
+   CFG_START_CHIP (c_1) and CFG_START_OFFSET, which is zero for a zero
+   fraction and (65536 - CH_START_FRAC) shifted left by 9 otherwise.
+3. The response with the channel's generation gives CFG_START_LFSR_I and
+   CFG_START_LFSR_Q.
+4. The arm {channel, generation, RUN_TRACK, CH_START_INDEX} follows the last
+   field by one clock.
+
+Configuration registers are written to the control copy only. The pipeline
+copy is loaded in full by every START_AT, so the units' copies need no reset
+and cannot differ from the registers of the run.
+
+A STOP, or any change of generation, ends the load at once. A response that
+arrives for a load that has ended is dropped, and no new request is issued
+until it has arrived.
+
+The latency of the sequence is listed below, for a single START_AT with the
+jump engine free.
+
+.. list-table:: START_AT latency
+   :header-rows: 1
+
+   * - Step
+     - Clocks
+   * - Command accepted to request valid
+     - 1
+   * - Request accepted to response (``glj_jump``)
+     - L
+   * - Response to arm registered
+     - 3
+   * - Command accepted to arm held at the head
+     - L + 6, and at least 15
+
+The interface requires a start index at least 64 clocks' worth of samples
+ahead, so the jump engine must respond within 58 clocks. Queued commands of
+other channels add their own load times.
+
+2.5 Records
+-----------
+
+Records come from four sources, each with its own queue: start events, lock
+decisions, STOP commands (16 entries each) and interval results (4 entries).
+A round-robin arbiter takes one record at a time into a candidate register.
+The candidate is then checked:
+
+* A record whose generation differs from the channel's current generation is
+  dropped without counting, unless it is a start-refused, lock-lost or
+  stopped event, which carry the generation of the run they end.
+* A record that does not fit in the 64-word record FIFO is dropped whole and
+  counted.
+* Otherwise its words are pushed on consecutive clocks, TLAST on the last.
+
+The generation check is what keeps the records of a channel in event order
+across the queues. A record of a run that has ended can only leave before the
+event that ended it, never after. A source queue that is full when a record
+arrives counts the record as dropped. REC_DROPPED saturates, and every drop
+raises the record-dropped cause.
+
+The event record index is the armed start index for started and refused
+events, and the channel's next sample index (CH_SAMPLE_INDEX) on the clock of
+the STOP for stopped events. Track and lock-lost events carry the deciding
+segment number and an index of zero, because the lock report has no sample
+index.
+
+2.6 Interrupt
+-------------
+
+A cause sets its IRQ_RAW bit on the clock of its event. A write of one to
+IRQ_STATUS clears the bit unless the event occurs on the same clock.
+``o_irq`` is the OR of IRQ_RAW and IRQ_ENABLE, from flops. The causes raised
+here are start refused, lock lost, record dropped, gain word late
+(``i_late_event``) and saturation (``i_sat_event``). The acquisition causes
+stay zero.
+
+3. Top level
+============
+
+``glj_top`` has the ports of interface section 2 and the parameters
+``NUM_CHANNELS``, ``ACQ_EN`` and ``FLL_EN``. It instantiates ``glj_head``,
+``glj_interp``, ``glj_nco``, ``glj_track``, ``glj_agc``, ``glj_freq``,
+``glj_jump`` and ``glj_ctrl``, connected by name. ``glj_acq`` is not
+instantiated in either build yet. The segment FIFO overflow output of
+``glj_freq`` is checked by an assertion only. ``rtl/glj_top.f`` lists the
+packages and the common cells and includes each unit's file list.
+
+4. Verification
+===============
+
+The unit tests are listed below. Both are self-checking against models
+written from the interface and run with assertions on.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``head``
+     - 60 trials of 2,000 clocks with random channel runs and valid gaps
+       against a channel model. Arms at distances -2 to +3 from the next
+       sample (before, on and after the head clock of the matching sample),
+       at 2^31 - 1, 2^31 and 2^31 + 1 ahead and behind, refusals, stops with
+       an arm pending, reset in mid-traffic and ``tready``.
+   * - ``ctrl``, ``ctrl_32``
+     - Reset value of every register, read-write and read-only access,
+       partial strobes, unmapped and unaligned addresses, each invalid
+       configuration and malformed command, the START_AT sequence against a
+       GF(2) jump model (request, every pipeline field, arm), pull-in, track
+       and lock loss with record contents, STOP at each step of a run, start
+       refusal, pull-in limit, queue order, record FIFO overflow with drop
+       counting, interrupt masking and clear against a new event, reset in a
+       run. ``ctrl`` uses 8 channels and ``ctrl_32`` the full 32.
+
+The three tests pass with ``make test-head test-ctrl test-ctrl_32``, and
+``glj_top`` passes ``make lint`` and ``make elab`` in both shipped builds.
+No top-level test of these blocks has been run yet.

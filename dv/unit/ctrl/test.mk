@@ -1,0 +1,18 @@
+# ============================================================================
+# test.mk
+# Unit tests of glj_ctrl
+# ============================================================================
+
+CTRL_DIR := dv/unit/ctrl
+
+TESTS += ctrl ctrl_32
+
+ctrl_TOP := tb_ctrl
+ctrl_FILES := $(CTRL_DIR)/files.f $(CTRL_DIR)/tb_ctrl.sv
+ctrl_SEED := 51
+
+# Full channel count, so the bank decode has no unmapped channels
+ctrl_32_TOP := tb_ctrl
+ctrl_32_FILES := $(CTRL_DIR)/files.f $(CTRL_DIR)/tb_ctrl.sv
+ctrl_32_FLAGS := -GNUM_CHANNELS=32 -GRANDOM_RUNS=12
+ctrl_32_SEED := 52

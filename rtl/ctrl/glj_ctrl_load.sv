@@ -1,0 +1,370 @@
+// ============================================================================
+// glj_ctrl_load.sv
+// START_AT jump queue, pipeline copy load and arm
+// ============================================================================
+
+module glj_ctrl_load
+  import glj_pkg::*;
+  import glj_ctrl_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 32
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_start_valid,
+    input  logic             [        CH_W-1:0] i_start_ch,
+    input  logic             [       GEN_W-1:0] i_gen           [NUM_CHANNELS],
+    input  logic             [NUM_CHANNELS-1:0] i_starting,
+    input  logic             [NUM_CHANNELS-1:0] i_stop_pending,
+    output logic             [        CH_W-1:0] o_cfg_ch,
+    input  glj_ctrl_ch_cfg_t                    i_cfg,
+    output logic                                o_jump_req_valid,
+    input  logic                                i_jump_req_ready,
+    output glj_jump_req_t                       o_jump_req,
+    input  logic                                i_jump_rsp_valid,
+    input  glj_jump_rsp_t                       i_jump_rsp,
+    output glj_cfg_wr_t                         o_cfg_wr,
+    output glj_arm_t                            o_arm
+);
+
+  localparam int QUEUE_COUNT_W = $clog2(NUM_CHANNELS + 1);
+
+  // ==========================================================================
+  // Jump queue
+  // ==========================================================================
+
+  // A channel sits in the queue at most once. A STOP leaves its entry in
+  // place with the wait flag cleared, and a new START_AT of the channel
+  // reuses the entry, so the queue can never overflow.
+  logic           [ NUM_CHANNELS-1:0] in_queue_r;
+  logic           [ NUM_CHANNELS-1:0] wait_r;
+  logic           [ NUM_CHANNELS-1:0] in_queue_nxt;
+  logic           [ NUM_CHANNELS-1:0] wait_nxt;
+
+  logic                               queue_push;
+  logic                               queue_pop;
+  logic                               queue_full;
+  logic                               queue_empty;
+  logic           [         CH_W-1:0] queue_head;
+  logic           [QUEUE_COUNT_W-1:0] queue_count;
+
+  glj_ctrl_load_e                     state_r;
+  logic           [         CH_W-1:0] load_ch_r;
+  logic           [        GEN_W-1:0] load_gen_r;
+  logic                               head_issue;
+  logic                               head_discard;
+  logic                               engine_free;
+  logic                               load_live;
+
+  assign queue_push = i_start_valid && (!in_queue_r[i_start_ch] ||
+                                        (queue_pop && (queue_head == i_start_ch)));
+
+  glj_fifo #(
+      .WIDTH(CH_W),
+      .DEPTH(NUM_CHANNELS)
+  ) u_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (queue_push),
+      .i_push_data(i_start_ch),
+      .o_full     (queue_full),
+      .i_pop      (queue_pop),
+      .o_pop_data (queue_head),
+      .o_empty    (queue_empty),
+      .o_count    (queue_count)
+  );
+
+  assign head_discard = !queue_empty && !(wait_r[queue_head] && i_starting[queue_head]);
+  assign head_issue = !queue_empty && !head_discard && (state_r == LOAD_IDLE) && engine_free;
+  assign queue_pop = head_discard || head_issue;
+
+  always_comb begin
+    in_queue_nxt = in_queue_r;
+    wait_nxt     = wait_r & i_starting;
+    if (queue_pop) begin
+      in_queue_nxt[queue_head] = 1'b0;
+    end
+    if (head_issue) begin
+      wait_nxt[queue_head] = 1'b0;
+    end
+    if (queue_push) begin
+      in_queue_nxt[i_start_ch] = 1'b1;
+    end
+    if (i_start_valid) begin
+      wait_nxt[i_start_ch] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_queue_r <= '0;
+      wait_r     <= '0;
+    end else begin
+      in_queue_r <= in_queue_nxt;
+      wait_r     <= wait_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Jump request and response
+  // ==========================================================================
+
+  logic                       req_pending_r;
+  logic                       inflight_r;
+  glj_jump_req_t              req_r;
+  logic                       rsp_match;
+  logic                       rsp_seen_r;
+  logic          [LFSR_W-1:0] rsp_state_i_r;
+  logic          [LFSR_W-1:0] rsp_state_q_r;
+  logic          [CHIP_W-1:0] first_chip_r;
+  logic          [      31:0] offset_r;
+
+  assign engine_free = !req_pending_r && !inflight_r;
+  assign o_cfg_ch = (state_r == LOAD_IDLE) ? queue_head : load_ch_r;
+  assign load_live = (i_gen[load_ch_r] == load_gen_r) && i_starting[load_ch_r];
+  assign rsp_match   = i_jump_rsp_valid && inflight_r && (state_r != LOAD_IDLE) &&
+      (i_jump_rsp.ch == load_ch_r) && (i_jump_rsp.gen == load_gen_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_pending_r <= 1'b0;
+      inflight_r    <= 1'b0;
+    end else begin
+      if (head_issue) begin
+        req_pending_r <= 1'b1;
+      end else if (i_jump_req_ready) begin
+        req_pending_r <= 1'b0;
+      end
+      if (req_pending_r && i_jump_req_ready) begin
+        inflight_r <= 1'b1;
+      end else if (i_jump_rsp_valid) begin
+        inflight_r <= 1'b0;
+      end
+    end
+  end
+
+  // The request is built from the queue head on the clock it is issued.
+  always_ff @(posedge i_clk) begin
+    if (head_issue) begin
+      req_r.ch     <= queue_head;
+      req_r.gen    <= i_gen[queue_head];
+      req_r.degree <= i_cfg.degree;
+      req_r.poly_i <= i_cfg.poly_i;
+      req_r.poly_q <= i_cfg.poly_q;
+      req_r.seed_i <= i_cfg.seed_i;
+      req_r.seed_q <= i_cfg.seed_q;
+      req_r.chip   <= first_chip(i_cfg);
+      load_ch_r    <= queue_head;
+      load_gen_r   <= i_gen[queue_head];
+      first_chip_r <= first_chip(i_cfg);
+      offset_r     <= start_offset(i_cfg.start_frac);
+    end
+    if (rsp_match) begin
+      rsp_state_i_r <= i_jump_rsp.state_i;
+      rsp_state_q_r <= i_jump_rsp.state_q;
+    end
+  end
+
+  assign o_jump_req_valid = req_pending_r;
+  assign o_jump_req       = req_r;
+
+  // ==========================================================================
+  // Load sequence
+  // ==========================================================================
+
+  logic           [LOAD_STEP_W-1:0] step_r;
+  glj_ctrl_load_e                   state_nxt;
+  logic                             last_step;
+  logic                             rsp_ready;
+
+  assign last_step = (step_r == LOAD_STEP_W'(LOAD_STEPS - 1));
+  assign rsp_ready = rsp_seen_r || rsp_match;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      LOAD_IDLE: begin
+        if (head_issue) begin
+          state_nxt = LOAD_CONFIG;
+        end
+      end
+      LOAD_CONFIG: begin
+        if (last_step) begin
+          state_nxt = rsp_ready ? LOAD_LFSR_I : LOAD_WAIT;
+        end
+      end
+      LOAD_WAIT: begin
+        if (rsp_ready) begin
+          state_nxt = LOAD_LFSR_I;
+        end
+      end
+      LOAD_LFSR_I: state_nxt = LOAD_LFSR_Q;
+      LOAD_LFSR_Q: state_nxt = LOAD_ARM;
+      LOAD_ARM: begin
+        if (!i_stop_pending[load_ch_r]) begin
+          state_nxt = LOAD_IDLE;
+        end
+      end
+      default: state_nxt = LOAD_IDLE;
+    endcase
+
+    // STOP or a newer start of the channel cancels the load.
+    if ((state_r != LOAD_IDLE) && !load_live) begin
+      state_nxt = LOAD_IDLE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r    <= LOAD_IDLE;
+      step_r     <= '0;
+      rsp_seen_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      if (state_r == LOAD_CONFIG) begin
+        step_r <= last_step ? '0 : step_r + 1'b1;
+      end else begin
+        step_r <= '0;
+      end
+      if (state_r == LOAD_IDLE) begin
+        rsp_seen_r <= 1'b0;
+      end else if (rsp_match) begin
+        rsp_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pipeline copy writes and arm
+  // ==========================================================================
+
+  glj_cfg_wr_t cfg_wr_nxt;
+  glj_cfg_wr_t cfg_wr_r;
+  glj_arm_t    arm_r;
+  logic        arm_nxt;
+
+  always_comb begin
+    cfg_wr_nxt       = '0;
+    cfg_wr_nxt.ch    = load_ch_r;
+    cfg_wr_nxt.field = CFG_POLY_I;
+
+    if (load_live) begin
+      case (state_r)
+        LOAD_CONFIG: begin
+          cfg_wr_nxt.valid = 1'b1;
+          case (step_r)
+            4'd0: begin
+              cfg_wr_nxt.field = CFG_POLY_I;
+              cfg_wr_nxt.data  = 32'(i_cfg.poly_i);
+            end
+            4'd1: begin
+              cfg_wr_nxt.field = CFG_POLY_Q;
+              cfg_wr_nxt.data  = 32'(i_cfg.poly_q);
+            end
+            4'd2: begin
+              cfg_wr_nxt.field = CFG_SEED_I;
+              cfg_wr_nxt.data  = 32'(i_cfg.seed_i);
+            end
+            4'd3: begin
+              cfg_wr_nxt.field = CFG_SEED_Q;
+              cfg_wr_nxt.data  = 32'(i_cfg.seed_q);
+            end
+            4'd4: begin
+              cfg_wr_nxt.field = CFG_DEGREE;
+              cfg_wr_nxt.data  = 32'(i_cfg.degree);
+            end
+            4'd5: begin
+              cfg_wr_nxt.field = CFG_SPACING;
+              cfg_wr_nxt.data  = 32'(i_cfg.spacing);
+            end
+            4'd6: begin
+              cfg_wr_nxt.field = CFG_PERIOD;
+              cfg_wr_nxt.data  = 32'(i_cfg.period);
+            end
+            4'd7: begin
+              cfg_wr_nxt.field = CFG_NCO_FREQ;
+              cfg_wr_nxt.data  = i_cfg.nco_freq;
+            end
+            4'd8: begin
+              cfg_wr_nxt.field = CFG_START_CHIP;
+              cfg_wr_nxt.data  = 32'(first_chip_r);
+            end
+            default: begin
+              cfg_wr_nxt.field = CFG_START_OFFSET;
+              cfg_wr_nxt.data  = offset_r;
+            end
+          endcase
+        end
+        LOAD_LFSR_I: begin
+          cfg_wr_nxt.valid = 1'b1;
+          cfg_wr_nxt.field = CFG_START_LFSR_I;
+          cfg_wr_nxt.data  = 32'(rsp_state_i_r);
+        end
+        LOAD_LFSR_Q: begin
+          cfg_wr_nxt.valid = 1'b1;
+          cfg_wr_nxt.field = CFG_START_LFSR_Q;
+          cfg_wr_nxt.data  = 32'(rsp_state_q_r);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // The arm follows the last field by one clock, so every unit holds the new
+  // pipeline copy before the start sample can leave the head.
+  assign arm_nxt = (state_r == LOAD_ARM) && load_live && !i_stop_pending[load_ch_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_wr_r.valid <= 1'b0;
+      arm_r.valid    <= 1'b0;
+    end else begin
+      cfg_wr_r.valid <= cfg_wr_nxt.valid;
+      arm_r.valid    <= arm_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cfg_wr_r.ch    <= cfg_wr_nxt.ch;
+    cfg_wr_r.field <= cfg_wr_nxt.field;
+    cfg_wr_r.data  <= cfg_wr_nxt.data;
+    arm_r.ch       <= load_ch_r;
+    arm_r.gen      <= load_gen_r;
+    arm_r.run      <= RUN_TRACK;
+    arm_r.index    <= i_cfg.start_index;
+  end
+
+  assign o_cfg_wr = cfg_wr_r;
+  assign o_arm    = arm_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_queue_never_full_on_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full);
+
+  a_queue_holds_each_channel_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count == QUEUE_COUNT_W'($countones(
+      in_queue_r
+  )));
+
+  a_request_held_until_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_jump_req_valid && !i_jump_req_ready) |=> (o_jump_req_valid && $stable(
+      o_jump_req
+  )));
+
+  a_one_jump_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(req_pending_r && inflight_r));
+
+  a_response_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_jump_rsp_valid |-> inflight_r);
+
+  a_arm_for_live_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arm_nxt |-> (rsp_seen_r && i_starting[load_ch_r]));
+`endif
+
+endmodule

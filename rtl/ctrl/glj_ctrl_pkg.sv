@@ -1,0 +1,272 @@
+// ============================================================================
+// glj_ctrl_pkg.sv
+// Control copy, register selects and record helpers
+// ============================================================================
+
+package glj_ctrl_pkg;
+
+  import glj_pkg::*;
+  import glj_reg_pkg::*;
+
+  // The helpers below take whole structs and read a few fields, and each
+  // constant is used by only some of the ctrl modules.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDPARAM */
+
+  // ==========================================================================
+  // Control copy of one channel bank
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [LFSR_W-1:0]       poly_i;
+    logic [LFSR_W-1:0]       poly_q;
+    logic [LFSR_W-1:0]       seed_i;
+    logic [LFSR_W-1:0]       seed_q;
+    logic [DEGREE_W-1:0]     degree;
+    logic [SPACING_W-1:0]    spacing;
+    logic [CHIP_W-1:0]       period;
+    logic [FREQ_W-1:0]       nco_freq;
+    logic [INDEX_W-1:0]      start_index;
+    logic [CHIP_W-1:0]       start_chip;
+    logic [PHASE_FRAC_W-1:0] start_frac;
+  } glj_ctrl_ch_cfg_t;
+
+  localparam glj_ctrl_ch_cfg_t CH_CFG_RESET = '{
+      poly_i: '0,
+      poly_q: '0,
+      seed_i: '0,
+      seed_q: '0,
+      degree: '0,
+      spacing: SPACING_W'(SPACING_DEFAULT),
+      period: '0,
+      nco_freq: '0,
+      start_index: '0,
+      start_chip: '0,
+      start_frac: '0
+  };
+
+  // ==========================================================================
+  // Register selects
+  // ==========================================================================
+
+  typedef enum logic [5:0] {
+    SEL_NONE,
+    SEL_ID,
+    SEL_VERSION,
+    SEL_BUILD,
+    SEL_IRQ_STATUS,
+    SEL_IRQ_ENABLE,
+    SEL_IRQ_RAW,
+    SEL_REC_DROPPED,
+    SEL_INTERVAL_N,
+    SEL_DLL_KP,
+    SEL_DLL_KI,
+    SEL_FLL_KP_PULLIN,
+    SEL_FLL_KI_PULLIN,
+    SEL_FLL_KP_TRACK,
+    SEL_FLL_KI_TRACK,
+    SEL_DISC_GAIN,
+    SEL_LOCK_THRESHOLD,
+    SEL_LOCK_CFG,
+    SEL_FREQ_LOCK_THRESHOLD,
+    SEL_AGC_ENABLE,
+    SEL_AGC_SETPOINT,
+    SEL_AGC_CFG,
+    SEL_AGC_GAINS,
+    SEL_AGC_SAT,
+    SEL_AGC_LIMITS,
+    SEL_CH_COMMAND,
+    SEL_CH_STATUS,
+    SEL_CH_POLY_I,
+    SEL_CH_POLY_Q,
+    SEL_CH_SEED_I,
+    SEL_CH_SEED_Q,
+    SEL_CH_CODE,
+    SEL_CH_PERIOD,
+    SEL_CH_NCO_FREQ,
+    SEL_CH_START_INDEX,
+    SEL_CH_START_CHIP,
+    SEL_CH_START_FRAC,
+    SEL_CH_SAMPLE_INDEX,
+    SEL_CH_AGC_GAIN,
+    SEL_CH_AGC_COUNTS
+  } glj_ctrl_sel_e;
+
+  function automatic glj_ctrl_sel_e decode_global(logic [APB_ADDR_W-1:0] addr);
+    case (addr)
+      REG_ID:                  return SEL_ID;
+      REG_VERSION:             return SEL_VERSION;
+      REG_BUILD:               return SEL_BUILD;
+      REG_IRQ_STATUS:          return SEL_IRQ_STATUS;
+      REG_IRQ_ENABLE:          return SEL_IRQ_ENABLE;
+      REG_IRQ_RAW:             return SEL_IRQ_RAW;
+      REG_REC_DROPPED:         return SEL_REC_DROPPED;
+      REG_INTERVAL_N:          return SEL_INTERVAL_N;
+      REG_DLL_KP:              return SEL_DLL_KP;
+      REG_DLL_KI:              return SEL_DLL_KI;
+      REG_FLL_KP_PULLIN:       return SEL_FLL_KP_PULLIN;
+      REG_FLL_KI_PULLIN:       return SEL_FLL_KI_PULLIN;
+      REG_FLL_KP_TRACK:        return SEL_FLL_KP_TRACK;
+      REG_FLL_KI_TRACK:        return SEL_FLL_KI_TRACK;
+      REG_DISC_GAIN:           return SEL_DISC_GAIN;
+      REG_LOCK_THRESHOLD:      return SEL_LOCK_THRESHOLD;
+      REG_LOCK_CFG:            return SEL_LOCK_CFG;
+      REG_FREQ_LOCK_THRESHOLD: return SEL_FREQ_LOCK_THRESHOLD;
+      REG_AGC_ENABLE:          return SEL_AGC_ENABLE;
+      REG_AGC_SETPOINT:        return SEL_AGC_SETPOINT;
+      REG_AGC_CFG:             return SEL_AGC_CFG;
+      REG_AGC_GAINS:           return SEL_AGC_GAINS;
+      REG_AGC_SAT:             return SEL_AGC_SAT;
+      REG_AGC_LIMITS:          return SEL_AGC_LIMITS;
+      default:                 return SEL_NONE;
+    endcase
+  endfunction
+
+  function automatic glj_ctrl_sel_e decode_channel(logic [CH_BANK_OFFSET_W-1:0] offset);
+    case (offset)
+      REG_CH_COMMAND:      return SEL_CH_COMMAND;
+      REG_CH_STATUS:       return SEL_CH_STATUS;
+      REG_CH_POLY_I:       return SEL_CH_POLY_I;
+      REG_CH_POLY_Q:       return SEL_CH_POLY_Q;
+      REG_CH_SEED_I:       return SEL_CH_SEED_I;
+      REG_CH_SEED_Q:       return SEL_CH_SEED_Q;
+      REG_CH_CODE:         return SEL_CH_CODE;
+      REG_CH_PERIOD:       return SEL_CH_PERIOD;
+      REG_CH_NCO_FREQ:     return SEL_CH_NCO_FREQ;
+      REG_CH_START_INDEX:  return SEL_CH_START_INDEX;
+      REG_CH_START_CHIP:   return SEL_CH_START_CHIP;
+      REG_CH_START_FRAC:   return SEL_CH_START_FRAC;
+      REG_CH_SAMPLE_INDEX: return SEL_CH_SAMPLE_INDEX;
+      REG_CH_AGC_GAIN:     return SEL_CH_AGC_GAIN;
+      REG_CH_AGC_COUNTS:   return SEL_CH_AGC_COUNTS;
+      default:             return SEL_NONE;
+    endcase
+  endfunction
+
+  function automatic logic sel_read_only(glj_ctrl_sel_e sel);
+    return sel inside {SEL_ID, SEL_VERSION, SEL_BUILD, SEL_IRQ_RAW, SEL_REC_DROPPED,
+                       SEL_CH_STATUS, SEL_CH_SAMPLE_INDEX, SEL_CH_AGC_GAIN, SEL_CH_AGC_COUNTS};
+  endfunction
+
+  function automatic logic sel_channel_cfg(glj_ctrl_sel_e sel);
+    return sel inside {[SEL_CH_POLY_I : SEL_CH_START_FRAC]};
+  endfunction
+
+  // ==========================================================================
+  // Start checks and first chip
+  // ==========================================================================
+
+  // 2 (c_1' - phi_S) samples at TIME_FRAC_W fraction bits from the 16-bit
+  // start fraction
+  localparam int START_OFFSET_SHIFT = TIME_FRAC_W + 1 - PHASE_FRAC_W;
+  localparam logic [PHASE_FRAC_W:0] PHASE_ONE = 1 << PHASE_FRAC_W;
+
+  function automatic logic cfg_valid(glj_ctrl_ch_cfg_t cfg,
+                                     logic [INTERVAL_N_VALUE_W-1:0] interval_n);
+    logic [LFSR_W-1:0] high_bits;
+    high_bits = ~((LFSR_W'(1) << cfg.degree) - 1'b1);
+    return (cfg.degree >= DEGREE_W'(MIN_DEGREE)) && (cfg.degree <= DEGREE_W'(MAX_DEGREE)) &&
+        (cfg.period >= CHIP_W'(CH_PERIOD_MIN)) &&
+        (cfg.spacing >= SPACING_W'(SPACING_MIN)) && (cfg.spacing <= SPACING_W'(SPACING_MAX)) &&
+        (cfg.seed_i != '0) && (cfg.seed_q != '0) &&
+        ((cfg.seed_i & high_bits) == '0) && ((cfg.seed_q & high_bits) == '0) &&
+        ((cfg.poly_i & high_bits) == '0) && ((cfg.poly_q & high_bits) == '0) &&
+        (cfg.start_chip < cfg.period) &&
+        (interval_n >= INTERVAL_N_VALUE_W'(INTERVAL_N_MIN)) &&
+        (interval_n <= INTERVAL_N_VALUE_W'(INTERVAL_N_MAX));
+  endfunction
+
+  // c_1 = ceil(phi_S) mod P, with the start chip already below P
+  function automatic logic [CHIP_W-1:0] first_chip(glj_ctrl_ch_cfg_t cfg);
+    logic [CHIP_W-1:0] chip;
+    chip = cfg.start_chip + CHIP_W'(cfg.start_frac != '0);
+    return (chip == cfg.period) ? '0 : chip;
+  endfunction
+
+  function automatic logic [31:0] start_offset(logic [PHASE_FRAC_W-1:0] frac);
+    logic [PHASE_FRAC_W:0] rest;
+    rest = PHASE_ONE - {1'b0, frac};
+    return (frac == '0) ? '0 : 32'(rest) << START_OFFSET_SHIFT;
+  endfunction
+
+  // ==========================================================================
+  // Start sequence
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    LOAD_IDLE,
+    LOAD_CONFIG,
+    LOAD_WAIT,
+    LOAD_LFSR_I,
+    LOAD_LFSR_Q,
+    LOAD_ARM
+  } glj_ctrl_load_e;
+
+  localparam int LOAD_STEPS = 10;
+  localparam int LOAD_STEP_W = $clog2(LOAD_STEPS);
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [CH_W-1:0]    ch;
+    logic [GEN_W-1:0]   gen;
+    glj_event_e         code;
+    logic [INDEX_W-1:0] index;
+    logic [UNIT_W-1:0]  seg_unit;
+  } glj_ctrl_event_t;
+
+  localparam int EVENT_SOURCES = 3;
+  localparam int SOURCE_START = 0;
+  localparam int SOURCE_LOCK = 1;
+  localparam int SOURCE_COMMAND = 2;
+  localparam int SOURCE_TRACK = 3;
+  localparam int RECORD_SOURCES = 4;
+
+  // Events that end a run pass the generation check on the way out, because
+  // they carry the generation of the run they ended.
+  function automatic logic event_ends_run(glj_event_e code);
+    return code inside {EVT_START_REFUSED, EVT_LOCK_LOST, EVT_STOPPED};
+  endfunction
+
+  function automatic logic [REC_W-1:0] event_word(glj_ctrl_event_t event_in);
+    glj_rec_event_t word;
+    word            = '0;
+    word.rec_type   = REC_EVENT;
+    word.ch         = event_in.ch;
+    word.gen        = event_in.gen;
+    word.event_code = event_in.code;
+    word.index      = event_in.index;
+    word.seg_unit   = event_in.seg_unit;
+    return word;
+  endfunction
+
+  function automatic logic [REC_W-1:0] track_word0(glj_interval_result_t result);
+    glj_rec_track0_t word;
+    word               = '0;
+    word.rec_type      = REC_TRACK;
+    word.ch            = result.ch;
+    word.gen           = result.gen;
+    word.interval_unit = result.interval_unit;
+    word.segments      = result.segments;
+    word.sat           = result.sat;
+    word.code_lock     = result.code_lock;
+    word.freq_lock     = result.freq_lock;
+    word.prompt_mag    = result.prompt_mag;
+    word.ref_index     = result.ref_index;
+    return word;
+  endfunction
+
+  function automatic logic [REC_W-1:0] track_word1(glj_interval_result_t result);
+    glj_rec_track1_t word;
+    word            = '0;
+    word.freq       = result.freq;
+    word.code_phase = result.code_phase;
+    return word;
+  endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

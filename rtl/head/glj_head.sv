@@ -1,0 +1,291 @@
+// ============================================================================
+// glj_head.sv
+// Sample input, channel index, run mode and starts
+// ============================================================================
+
+module glj_head
+  import glj_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 32
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                s_axis_sample_tvalid,
+    output logic                                s_axis_sample_tready,
+    input  logic             [            31:0] s_axis_sample_tdata,
+    input  logic             [        CH_W-1:0] s_axis_sample_tuser,
+    input  glj_arm_t                            i_arm,
+    input  glj_stop_t                           i_stop,
+    input  logic             [NUM_CHANNELS-1:0] i_agc_enable,
+    output glj_head_t                           o_head,
+    output glj_start_event_t                    o_start_event,
+    output logic             [     INDEX_W-1:0] o_index             [NUM_CHANNELS]
+);
+
+  localparam int LATENCY = 2;
+  localparam int SLOT_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+
+  // ==========================================================================
+  // Input register
+  // ==========================================================================
+
+  logic                   in_valid_r;
+  logic        [CH_W-1:0] in_ch_r;
+  glj_sample_t            in_sample_r;
+
+  // Ready follows the reset directly, so the first clock after reset can
+  // carry a sample.
+  assign s_axis_sample_tready = i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= s_axis_sample_tvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_ch_r     <= s_axis_sample_tuser;
+    in_sample_r <= s_axis_sample_tdata;
+  end
+
+  // ==========================================================================
+  // Channel state
+  // ==========================================================================
+
+  logic     [INDEX_W-1:0] index_r        [NUM_CHANNELS];
+  glj_run_e               run_r          [NUM_CHANNELS];
+  logic     [  GEN_W-1:0] gen_r          [NUM_CHANNELS];
+  logic                   armed_r        [NUM_CHANNELS];
+  logic     [INDEX_W-1:0] armed_index_r  [NUM_CHANNELS];
+  logic     [  GEN_W-1:0] armed_gen_r    [NUM_CHANNELS];
+  glj_run_e               armed_run_r    [NUM_CHANNELS];
+
+  logic     [INDEX_W-1:0] index_nxt      [NUM_CHANNELS];
+  glj_run_e               run_nxt        [NUM_CHANNELS];
+  logic     [  GEN_W-1:0] gen_nxt        [NUM_CHANNELS];
+  logic                   armed_nxt      [NUM_CHANNELS];
+  logic     [INDEX_W-1:0] armed_index_nxt[NUM_CHANNELS];
+  logic     [  GEN_W-1:0] armed_gen_nxt  [NUM_CHANNELS];
+  glj_run_e               armed_run_nxt  [NUM_CHANNELS];
+
+  // ==========================================================================
+  // Start decision for the sample at the head
+  // ==========================================================================
+
+  logic                   sample_valid;
+  logic     [INDEX_W-1:0] sample_index;
+  logic     [INDEX_W-1:0] distance;
+  logic                   start_hit;
+  logic                   start_refused;
+  glj_run_e               run_now;
+  logic     [  GEN_W-1:0] gen_now;
+  logic     [ SLOT_W-1:0] slot;
+  logic     [ SLOT_W-1:0] arm_slot;
+  logic     [ SLOT_W-1:0] stop_slot;
+
+  assign slot      = in_ch_r[SLOT_W-1:0];
+  assign arm_slot  = i_arm.ch[SLOT_W-1:0];
+  assign stop_slot = i_stop.ch[SLOT_W-1:0];
+
+  if (NUM_CHANNELS < MAX_CHANNELS) begin : g_channel_check
+    assign sample_valid = in_valid_r && (in_ch_r < CH_W'(NUM_CHANNELS));
+  end else begin : g_all_channels
+    assign sample_valid = in_valid_r;
+  end
+
+  assign sample_index  = index_r[slot];
+  assign distance      = armed_index_r[slot] - sample_index;
+  assign start_hit     = armed_r[slot] && (armed_index_r[slot] == sample_index);
+  assign start_refused = armed_r[slot] && distance[INDEX_W-1];
+  assign run_now       = start_hit ? armed_run_r[slot] : run_r[slot];
+  assign gen_now       = start_hit ? armed_gen_r[slot] : gen_r[slot];
+
+  // ==========================================================================
+  // Per-channel update
+  // ==========================================================================
+
+  // The sample is applied first, then the arm, then the stop, so a request
+  // on the same clock as a sample of its channel acts from the next sample.
+  always_comb begin
+    index_nxt       = index_r;
+    run_nxt         = run_r;
+    gen_nxt         = gen_r;
+    armed_nxt       = armed_r;
+    armed_index_nxt = armed_index_r;
+    armed_gen_nxt   = armed_gen_r;
+    armed_run_nxt   = armed_run_r;
+
+    if (sample_valid) begin
+      index_nxt[slot] = sample_index + 1'b1;
+      if (start_hit) begin
+        run_nxt[slot] = armed_run_r[slot];
+        gen_nxt[slot] = armed_gen_r[slot];
+      end
+      if (start_hit || start_refused) begin
+        armed_nxt[slot] = 1'b0;
+      end
+    end
+
+    if (i_arm.valid) begin
+      armed_nxt[arm_slot]       = 1'b1;
+      armed_index_nxt[arm_slot] = i_arm.index;
+      armed_gen_nxt[arm_slot]   = i_arm.gen;
+      armed_run_nxt[arm_slot]   = i_arm.run;
+    end
+
+    if (i_stop.valid) begin
+      run_nxt[stop_slot]   = RUN_OFF;
+      gen_nxt[stop_slot]   = i_stop.gen;
+      armed_nxt[stop_slot] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        index_r[ch]       <= '0;
+        run_r[ch]         <= RUN_OFF;
+        gen_r[ch]         <= '0;
+        armed_r[ch]       <= 1'b0;
+        armed_index_r[ch] <= '0;
+        armed_gen_r[ch]   <= '0;
+        armed_run_r[ch]   <= RUN_OFF;
+      end
+    end else begin
+      index_r       <= index_nxt;
+      run_r         <= run_nxt;
+      gen_r         <= gen_nxt;
+      armed_r       <= armed_nxt;
+      armed_index_r <= armed_index_nxt;
+      armed_gen_r   <= armed_gen_nxt;
+      armed_run_r   <= armed_run_nxt;
+    end
+  end
+
+  assign o_index = index_r;
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  glj_head_t        head_r;
+  glj_start_event_t start_event_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r.valid        <= 1'b0;
+      start_event_r.valid <= 1'b0;
+    end else begin
+      head_r.valid        <= sample_valid;
+      start_event_r.valid <= sample_valid && (start_hit || start_refused);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r.sb.ch          <= in_ch_r;
+    head_r.sb.index       <= sample_index;
+    head_r.sb.gen         <= gen_now;
+    head_r.sb.active      <= (run_now != RUN_OFF);
+    head_r.sb.start       <= start_hit;
+    head_r.sb.acq         <= (run_now == RUN_ACQ);
+    head_r.sb.agc_en      <= i_agc_enable[slot];
+    head_r.sample         <= in_sample_r;
+
+    start_event_r.ch      <= in_ch_r;
+    start_event_r.gen     <= armed_gen_r[slot];
+    start_event_r.refused <= start_refused;
+    start_event_r.index   <= armed_index_r[slot];
+  end
+
+  assign o_head        = head_r;
+  assign o_start_event = start_event_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [NUM_CHANNELS-1:0] arm_open_r;
+  logic [NUM_CHANNELS-1:0] arm_open_nxt;
+
+  // Reference copy of the armed flag, opened by an arm and closed by its one
+  // start, refusal or stop
+  always_comb begin
+    arm_open_nxt = arm_open_r;
+    if (sample_valid && (start_hit || start_refused)) begin
+      arm_open_nxt[slot] = 1'b0;
+    end
+    if (i_arm.valid) begin
+      arm_open_nxt[arm_slot] = 1'b1;
+    end
+    if (i_stop.valid) begin
+      arm_open_nxt[stop_slot] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arm_open_r <= '0;
+    end else begin
+      arm_open_r <= arm_open_nxt;
+    end
+  end
+
+  a_tready_outside_reset :
+  assert property (@(posedge i_clk) i_rst_n |-> s_axis_sample_tready);
+
+  a_no_accept_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !s_axis_sample_tready);
+
+  a_start_from_open_arm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sample_valid && (start_hit || start_refused)) |-> arm_open_r[slot]);
+
+  a_start_or_refuse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_hit && start_refused));
+
+  a_no_rearm_while_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_arm.valid |-> (!armed_r[arm_slot] || (i_stop.valid && (i_stop.ch == i_arm.ch))));
+
+  a_armed_matches_reference :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_valid_r |-> (armed_r[slot] == arm_open_r[slot]));
+
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s_axis_sample_tvalid && s_axis_sample_tready && (int'(s_axis_sample_tuser) < NUM_CHANNELS))
+      |-> ##LATENCY o_head.valid);
+
+  a_start_is_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_head.valid && o_head.sb.start |-> o_head.sb.active);
+
+  // Previous-clock copies, because $past of an array element is not usable
+  // in Verilator 5.052
+  logic                    index_checked_r;
+  logic [NUM_CHANNELS-1:0] sample_prev_r;
+  logic [     INDEX_W-1:0] index_prev_r    [NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    index_checked_r <= i_rst_n;
+    index_prev_r    <= index_r;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      sample_prev_r[ch] <= sample_valid && (slot == SLOT_W'(ch));
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_index_checks
+    a_index_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (index_checked_r && sample_prev_r[ch]) |-> (index_r[ch] == index_prev_r[ch] + 1'b1));
+
+    a_index_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (index_checked_r && !sample_prev_r[ch]) |-> (index_r[ch] == index_prev_r[ch]));
+  end
+`endif
+
+endmodule
