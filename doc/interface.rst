@@ -138,6 +138,11 @@ Every accepted sample belongs to the channel in TUSER. Samples of one channel
 are nominally two per chip at 3.84 Mcps, 7.68 Msps. The block accepts one
 sample per clock in any channel order, including runs of one channel.
 
+The chip SNR Ec/N0 is the energy per chip of the pilot over the one-sided
+density of the white noise ahead of the channelizer's root-raised-cosine
+filter (roll-off 0.22, unit energy), which shapes both chips and noise. With
+that filter it equals the signal-to-noise power ratio of each sample.
+
 Every channel keeps a 32-bit sample index. It is zero after reset and
 increases by one with every accepted sample of that channel, whether the
 channel is running or not. Index *n* below always means the channel's own
@@ -475,6 +480,8 @@ round robin.
 The channelizer accepts a word with index A when the channel's next sample
 index is n. Let D = (A - n) mod 2^16. If D <= 256 the gain applies from the
 sample whose index is congruent to A; otherwise it applies from sample n.
+A reset of the block drops words the channelizer holds that have not yet
+taken effect. The gain already applied stays in force until the next word.
 
 9. Registers
 ============
