@@ -1,0 +1,289 @@
+..
+   ==========================================================================
+   verification.rst
+   Reference model, scoreboard and top-level tests
+   ==========================================================================
+
+#################################
+Gilleleje-PSK verification
+#################################
+
+The top level is verified against one transaction-level reference model, the
+class ``glj_model``. It is written from the interface specification alone and
+computes in double precision. Every sample that ``glj_top`` accepts is also
+given to the model, together with its channel, and every APB access is applied
+to the model on the clock that completes it. The model predicts the records,
+the gain words, PSLVERR and the readable registers, and a scoreboard compares
+them with the ports. ``glj_top`` is known to the testbench by its ports only.
+
+1. Testbench
+============
+
+The testbench is built from the following parts.
+
+.. list-table:: Testbench parts
+   :header-rows: 1
+
+   * - Part
+     - Files
+     - Function
+   * - Reference model
+     - ``dv/model/glj_model*.svh``, ``glj_model_pkg.sv``
+     - Registers, channel states, interpolation, correlation, loops,
+       interval measurement, records and the AGC of every channel
+   * - Channelizer and streams
+     - ``dv/tb/glj_channelizer*.sv``, ``glj_stim*.sv``, ``glj_axis_if.sv``
+     - Pilot signal, noise, level steps, gain application, channel order,
+       sample driver and the gain and record acceptors
+   * - Environment
+     - ``dv/top/glj_top_env.svh``
+     - One clocked loop that counts samples before gain words, feeds the
+       model, drives APB and reset
+   * - Scoreboard
+     - ``dv/top/glj_top_scoreboard.svh``
+     - Record and gain word comparison with the tolerances of section 3
+   * - Tests
+     - ``dv/top/glj_top_tests.svh``, ``tb_top.sv``
+     - Test cases selected by ``+test=NAME``, port assertions, watchdog
+
+On every clock the environment first takes the sample accepted at the edge,
+then the gain word, then the record word, and only then draws the next sample.
+A gain word therefore always sees the channel's next sample index as the
+channelizer sees it. The port assertions check that nothing is transferred in
+reset, that ``s_axis_sample_tready`` is high outside reset, that both output
+streams hold a presented word until it is accepted, that APB has no wait
+states and that handshakes are never unknown. A watchdog ends a test with FAIL
+after ``+cycles`` clocks (3,000,000 by default). Each test prints one
+``PASS`` or ``FAIL`` line, and a failure gives the seed, the channel, the
+channel's sample index and the expected and seen values.
+
+2. Reference model
+==================
+
+2.1 Normal operation
+--------------------
+
+The model keeps, per channel, the sample index, the state, the generation and
+the lock count, and from the start sample on the last 16 input samples. A chip
+is evaluated on the sample ``floor(t_c) + 6`` with the half-band upsampler and
+the cubic interpolation of the specification, derotated with the NCO phase of
+that sample and correlated with its code chip. At the end of a segment the
+model takes the exact angle and magnitudes (``atan2`` and ``hypot``), runs the
+unwrap tracker, the lock count, the DLL and, in pull-in, the FLL. Updates are
+kept in tables by the unit that they take effect from. In track the model
+forms the regression slope, the coherent residual, the record frequency and
+the code phase of every interval and applies the track FLL update. The AGC
+model forms the block power, the exact level and the loop of section 8 of the
+specification.
+
+2.2 Readings of the specification
+---------------------------------
+
+Where the specification leaves a detail open the model takes the reading
+below. A design that differs in one of these points fails the named check, and
+the point is then settled in the specification.
+
+.. list-table:: Readings taken by the model
+   :header-rows: 1
+
+   * - Point
+     - Reading
+   * - Reset value of ``CH_CODE``
+     - 0x00000800, because the field description gives a spacing of 8
+   * - ``CH_SAMPLE_INDEX``
+     - The count of accepted samples, which is the index of the next sample
+   * - Generation of the lock-lost and stopped events
+     - The generation of the run that ends, before the increment
+   * - Index of a refused start
+     - The start index
+   * - Index and segment fields of started, refused and stopped events
+     - Not compared, except the start index of started and refused events
+   * - Change of the FLL correction
+     - The new correction advances the phase from the sample that evaluates
+       the last chip of unit k + 1. The other choice only adds a constant phase
+       to later segments and leaves every slope unchanged.
+   * - FLL lock flag of a track record
+     - Taken from the interval's own residual F
+   * - Interval that ends on the segment that loses lock
+     - Its record may or may not be written
+   * - Pull-in limit
+     - Lost after segment j when j + 1 reaches ``PULLIN_LIMIT``
+   * - ``IRQ_RAW``, ``REC_DROPPED`` and reads of unmapped addresses
+     - Not predicted by the model. ``REC_DROPPED`` is compared with the
+       records that the scoreboard found missing.
+
+A START_AT is predicted to start the channel when the start index is at least
+96 of the channel's samples ahead of the index at the command. A start index
+that has already passed is predicted as refused on the channel's next sample.
+Starts in between depend on the jump latency, and the tests avoid them. Blocks
+of the AGC start on the channel's next sample after the ``AGC_ENABLE`` write,
+so the tests write it while no sample of the channel is in flight.
+
+Acquisition (START_ACQ) is not modelled. The model accepts the command and
+counts it, and no test uses it yet.
+
+3. Comparison rules
+===================
+
+3.1 Records
+-----------
+
+Records of one channel are compared in order, one for one, in type, channel,
+generation, interval number, N, code lock flag and, for events, the event code.
+The other fields are compared with the tolerances below. The design and the
+model see the same samples, so the tolerances only cover the design's
+arithmetic.
+
+.. list-table:: Record tolerances
+   :header-rows: 1
+
+   * - Field
+     - Tolerance
+   * - Frequency
+     - 4.0e-5 turn times the sum of the regression weights' magnitudes,
+       times 2^23, plus 2 NCO units (270 NCO units or 0.48 Hz for N = 4,
+       8.7 NCO units for N = 150)
+   * - Code phase
+     - 1/512 chip on the circle of the period
+   * - Mean prompt magnitude
+     - 2 LSB plus 1/1024 of the value
+   * - S_ref and event sample index
+     - Exact. One sample either way is accepted only when the model's time is
+       within 1e-3 sample of an integer, and the code phase is then compared
+       half a chip away.
+   * - Frequency lock flag
+     - Exact, unless the residual lies within the frequency tolerance of
+       ``FREQ_LOCK_THRESHOLD``
+   * - Saturation flag
+     - Zero, checked while every input component of the interval stays
+       below 16,384
+   * - Reserved bits
+     - Zero
+
+The phase error per segment is the CORDIC's 2 LSB of a 16-bit turn
+(3.05e-5 turn) plus 1e-5 turn for the NCO at 90 dBc SFDR and the interpolator
+rounding. The regression takes the phases with weights
+12 (j - (N-1)/2) / (N (N^2 - 1)), so their magnitudes bound the slope error.
+The FLL correction of the design differs from the model's after the first
+update, but the residual F measures the difference exactly, so the record
+frequency f_base + C + F does not carry it. The same holds for the code phase,
+whose coherent residual absorbs the difference of the DLL timing to first
+order. The code phase tolerance is the 1/1024 chip resolution of the
+coherent residual plus the same again for the remaining timing difference.
+
+A decision taken within the magnitude tolerance of ``LOCK_THRESHOLD``, an
+unwrap residual within 1e-4 turn of half a turn and a pull-in frequency error
+at half a turn are reported by the model after the test, because the design
+may decide them the other way.
+
+After a STOP the records of the stopped run that the design had not yet
+written are dropped, as the specification allows, if the model made them
+within (N + 2) x 512 samples of the stop. An older record that is missing is
+an error. Under backpressure a record that the record FIFO dropped is skipped
+and counted, and ``REC_DROPPED`` must equal the count. After the drain every
+predicted record must have been seen.
+
+3.2 Gain words
+--------------
+
+Every gain word is matched to a block of its channel. A word whose index is
+the block's last index plus 256 is on time. Any other word must carry a
+re-stamped index, at least 256 samples past the block's on-time index and not
+past the channel's next index plus 256. It is counted as late. Blocks passed
+over are counted as replaced. ``CH_AGC_COUNTS`` must show the late count,
+and at least the replaced count.
+
+The gain of a word is predicted from the design's previous word of the
+channel and the model's level errors of the blocks since. The tolerance for k
+blocks is
+
+   2 + k (1 + AGC_KP / 256 + AGC_KI k / 65536)   LSB of 1/64 dB,
+
+which covers 1/64 dB of level error per block and the rounding of the gain.
+With ``AGC_KI`` zero the integrator stays zero, so each word shows its
+block's level error. Otherwise the integrator is taken from two consecutive
+words, because the specification leaves its precision open. The channelizer's
+apply index of every word is checked against the rule of section 8.2 of the
+specification.
+
+4. Tests
+========
+
+The tests below run in ``make test`` on seed 1. Every test uses
+``INTERVAL_N`` = 4, ``LOCK_TRACK`` = 4, ``LOCK_MAX`` = 16 and
+``PULLIN_LIMIT`` = 64 unless it says otherwise.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Content
+   * - ``model``
+     - none
+     - Self-test of the model on clean input (section 5)
+   * - ``top_one_channel``
+     - default
+     - Register identity and access rules, one channel at 0.8 sample per
+       clock from its first sample to four track records with a 3 kHz
+       initial offset (1.2 kHz from the NCO in the open-loop build), a start
+       refused on another channel with its interrupt, STOP in track
+   * - ``top_all_channels``
+     - default
+     - 32 channels from the stimulus draw, one sample per clock in random
+       order with runs of up to 64 samples, three track records each
+   * - ``top_same_channel``
+     - default
+     - Three channels through distance 1, 2 and 3 and short random runs
+   * - ``top_period_wrap``
+     - default
+     - Periods 127, 1000 and 3 with code Doppler of 8, -10 and 5 ppm, starts
+       at the last and the first chip of the period, six track records each
+   * - ``top_agc_run``
+     - default
+     - AGC of one channel in a 30,000-sample run with steps of +30 dB and
+       -20 dB, then two channels; gain words, apply indices, ``CH_AGC_GAIN``
+       and the settled level (mean of the last 15 blocks within 0.25 dB)
+   * - ``top_backpressure``
+     - default
+     - Eight channels in bursts at 0.7 sample per clock, stalls of up to
+       4,000 clocks on the record stream and 8,000 on the gain stream, AGC
+       blocks of 512
+   * - ``top_reset_mid``
+     - default
+     - Reset of 4 clocks with all channels tracking and the AGC running, a
+       read on the first clock after it, every channel idle afterwards and a
+       START_AT at a near index
+   * - ``top_one_channel_open``, ``top_all_channels_open``
+     - ACQ_EN = 0, FLL_EN = 0
+     - As above
+
+5. Model self-test
+==================
+
+``tb_model`` checks the model on clean input from its own pilot source. The
+results of the last run are listed below. The code phase errors include the
+16-bit quantisation of the input, and the fractional delays include the
+interpolator's own bias.
+
+.. list-table:: Model self-test results
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - Jump against stepping, degrees 2, 9 and 25
+     - Equal
+   * - Early and late at zero delay, triangular chips, DLL held
+     - D = 0 to double precision
+   * - Frequency loop, 1.5 kHz, period 256
+     - 0.002 Hz, 4.2e-4 chip
+   * - Open loop, NCO 15 Hz off, period 256
+     - 0.007 Hz, 2.3e-4 chip
+   * - 4.5 kHz and 11 chips of delay
+     - 0.003 Hz, 2.6e-4 chip
+   * - 11.37 chips of delay, period 1023
+     - 0.05 Hz, 1.2e-3 chip
+   * - DLL pull-in from 0.3 chip
+     - 0.07 Hz, 1.2e-3 chip
+   * - AGC from -22 dB and after a +30 dB step
+     - Level within 1/64 dB of the setpoint once settled

@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/glj_model_pkg.sv

@@ -1,0 +1,337 @@
+// ============================================================================
+// glj_model.svh
+// Transaction-level reference model of glj_top
+// ============================================================================
+
+typedef struct {
+  int unsigned data;
+  int unsigned mask;
+  bit error;
+  bit error_care;
+} apb_expect_t;
+
+class glj_model;
+  int num_channels;
+  bit acq_en;
+  bit fll_en;
+
+  int unsigned globals[int unsigned];
+  int unsigned bank[MAX_CHANNELS][BANK_WORDS];
+  glj_model_channel chan[MAX_CHANNELS];
+
+  // Counts of things the model does not predict
+  int unsigned unmodelled;
+  string unmodelled_log[$];
+
+  function new(int channels = MAX_CHANNELS, bit acq_enable = 1, bit fll_enable = 1);
+    num_channels = channels;
+    acq_en = acq_enable;
+    fll_en = fll_enable;
+    for (int ch = 0; ch < MAX_CHANNELS; ch++) chan[ch] = new(ch, fll_enable);
+    reset();
+  endfunction
+
+  function void reset();
+    globals.delete();
+    globals[REG_IRQ_ENABLE] = 0;
+    globals[REG_INTERVAL_N] = RST_INTERVAL_N;
+    globals[REG_DLL_KP] = RST_DLL_KP;
+    globals[REG_DLL_KI] = RST_DLL_KI;
+    globals[REG_FLL_KP_PULLIN] = RST_FLL_KP_PULLIN;
+    globals[REG_FLL_KI_PULLIN] = RST_FLL_KI_PULLIN;
+    globals[REG_FLL_KP_TRACK] = RST_FLL_KP_TRACK;
+    globals[REG_FLL_KI_TRACK] = RST_FLL_KI_TRACK;
+    globals[REG_DISC_GAIN] = RST_DISC_GAIN;
+    globals[REG_LOCK_THRESHOLD] = RST_LOCK_THRESHOLD;
+    globals[REG_LOCK_CFG] = RST_LOCK_CFG;
+    globals[REG_FREQ_LOCK_THRESHOLD] = RST_FREQ_LOCK_THRESHOLD;
+    globals[REG_AGC_ENABLE] = 0;
+    globals[REG_AGC_SETPOINT] = RST_AGC_SETPOINT;
+    globals[REG_AGC_CFG] = RST_AGC_CFG;
+    globals[REG_AGC_GAINS] = RST_AGC_GAINS;
+    globals[REG_AGC_SAT] = RST_AGC_SAT;
+    globals[REG_AGC_LIMITS] = RST_AGC_LIMITS;
+    for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
+      foreach (bank[ch][w]) bank[ch][w] = 0;
+      bank[ch][CH_CODE/4] = RST_CH_CODE;
+      chan[ch].reset();
+    end
+  endfunction
+
+  // ==========================================================================
+  // Configuration views
+  // ==========================================================================
+
+  function loop_cfg_t loop_cfg();
+    loop_cfg_t cfg;
+    cfg.interval_n = globals[REG_INTERVAL_N] & MASK_BYTE;
+    cfg.dll_kp = globals[REG_DLL_KP] & MASK_HALF;
+    cfg.dll_ki = globals[REG_DLL_KI] & MASK_HALF;
+    cfg.fll_kp_pullin = globals[REG_FLL_KP_PULLIN] & MASK_HALF;
+    cfg.fll_ki_pullin = globals[REG_FLL_KI_PULLIN] & MASK_HALF;
+    cfg.fll_kp_track = globals[REG_FLL_KP_TRACK] & MASK_HALF;
+    cfg.fll_ki_track = globals[REG_FLL_KI_TRACK] & MASK_HALF;
+    cfg.disc_gain = globals[REG_DISC_GAIN] & MASK_HALF;
+    cfg.lock_threshold = globals[REG_LOCK_THRESHOLD] & MASK_HALF;
+    cfg.lock_max = globals[REG_LOCK_CFG] & MASK_BYTE;
+    cfg.lock_track = (globals[REG_LOCK_CFG] >> 8) & MASK_BYTE;
+    cfg.pullin_limit = globals[REG_LOCK_CFG] >> 16;
+    cfg.freq_lock_threshold = globals[REG_FREQ_LOCK_THRESHOLD];
+    return cfg;
+  endfunction
+
+  function agc_cfg_t agc_cfg();
+    agc_cfg_t cfg;
+    cfg.setpoint = sign_extend16(globals[REG_AGC_SETPOINT]);
+    cfg.block_log2 = globals[REG_AGC_CFG] & MASK_NIBBLE;
+    cfg.kp = globals[REG_AGC_GAINS] & MASK_HALF;
+    cfg.ki = globals[REG_AGC_GAINS] >> 16;
+    cfg.sat_limit = globals[REG_AGC_SAT] & MASK_HALF;
+    cfg.attack_step = sign_extend16(globals[REG_AGC_SAT] >> 16);
+    cfg.gain_min = sign_extend16(globals[REG_AGC_LIMITS]);
+    cfg.gain_max = sign_extend16(globals[REG_AGC_LIMITS] >> 16);
+    return cfg;
+  endfunction
+
+  function chan_cfg_t chan_cfg(int ch);
+    chan_cfg_t cfg;
+    cfg.poly_i = bank[ch][CH_POLY_I/4];
+    cfg.poly_q = bank[ch][CH_POLY_Q/4];
+    cfg.seed_i = bank[ch][CH_SEED_I/4];
+    cfg.seed_q = bank[ch][CH_SEED_Q/4];
+    cfg.degree = bank[ch][CH_CODE/4] & 32'h1F;
+    cfg.spacing = (bank[ch][CH_CODE/4] >> 8) & 32'h3F;
+    cfg.period = bank[ch][CH_PERIOD/4];
+    cfg.nco_freq = int'(bank[ch][CH_NCO_FREQ/4]);
+    cfg.start_index = bank[ch][CH_START_INDEX/4];
+    cfg.start_chip = bank[ch][CH_START_CHIP/4];
+    cfg.start_frac = bank[ch][CH_START_FRAC/4];
+    return cfg;
+  endfunction
+
+  function bit config_valid(int ch);
+    chan_cfg_t   cfg;
+    int unsigned limit;
+    int unsigned interval_n;
+    cfg = chan_cfg(ch);
+    interval_n = globals[REG_INTERVAL_N] & MASK_BYTE;
+    if (cfg.degree < 2 || cfg.degree > 25) return 0;
+    limit = 32'd1 << cfg.degree;
+    if (cfg.period < 2 || cfg.period > 32'h01FF_FFFF) return 0;
+    if (cfg.spacing < 2 || cfg.spacing > 32) return 0;
+    if (cfg.seed_i == 0 || cfg.seed_q == 0) return 0;
+    if (cfg.seed_i >= limit || cfg.seed_q >= limit) return 0;
+    if (cfg.poly_i >= limit || cfg.poly_q >= limit) return 0;
+    if (cfg.start_chip >= cfg.period) return 0;
+    if (interval_n < 1 || interval_n > 150) return 0;
+    return 1;
+  endfunction
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+
+  function bit global_rw(int unsigned offset, output int unsigned mask);
+    case (offset)
+      REG_IRQ_ENABLE: mask = MASK_IRQ;
+      REG_INTERVAL_N: mask = MASK_BYTE;
+      REG_DLL_KP, REG_DLL_KI, REG_FLL_KP_PULLIN, REG_FLL_KI_PULLIN, REG_FLL_KP_TRACK,
+      REG_FLL_KI_TRACK, REG_DISC_GAIN, REG_LOCK_THRESHOLD, REG_AGC_SETPOINT:
+      mask = MASK_HALF;
+      REG_AGC_CFG: mask = MASK_NIBBLE;
+      REG_LOCK_CFG, REG_FREQ_LOCK_THRESHOLD, REG_AGC_GAINS, REG_AGC_SAT, REG_AGC_LIMITS: mask = '1;
+      REG_AGC_ENABLE: mask = (num_channels >= 32) ? '1 : ((32'd1 << num_channels) - 1);
+      default: begin
+        mask = 0;
+        return 0;
+      end
+    endcase
+    return 1;
+  endfunction
+
+  function bit global_ro(int unsigned offset);
+    return offset == REG_ID || offset == REG_VERSION || offset == REG_BUILD
+        || offset == REG_IRQ_RAW || offset == REG_REC_DROPPED;
+  endfunction
+
+  function bit channel_decode(int unsigned addr, output int ch, output int unsigned offset);
+    ch = 0;
+    offset = 0;
+    if (addr < BANK_BASE) return 0;
+    ch = int'((addr - BANK_BASE) / BANK_STRIDE);
+    offset = (addr - BANK_BASE) % BANK_STRIDE;
+    return ch < num_channels && offset <= CH_AGC_COUNTS;
+  endfunction
+
+  function int unsigned channel_mask(int unsigned offset);
+    case (offset)
+      CH_POLY_I, CH_POLY_Q, CH_SEED_I, CH_SEED_Q, CH_PERIOD, CH_START_CHIP: return MASK_LFSR;
+      CH_CODE: return MASK_CODE;
+      CH_NCO_FREQ, CH_START_INDEX: return '1;
+      CH_START_FRAC: return MASK_FRAC;
+      default: return 0;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // APB
+  // ==========================================================================
+
+  // Applies a write and returns the expected PSLVERR
+  function bit apb_write(int unsigned addr, int unsigned data, bit [3:0] strb);
+    int ch;
+    int unsigned offset;
+    int unsigned mask;
+    if (addr[1:0] != 0) return 1;
+    if (strb != 4'hF) return 1;
+    if (addr <= GLOBAL_LAST) begin
+      if (addr == REG_IRQ_STATUS) begin
+        clear_irq(data);
+        return 0;
+      end
+      if (!global_rw(addr, mask)) return 1;
+      if (addr == REG_AGC_ENABLE) agc_enable_write(data & mask);
+      globals[addr] = data & mask;
+      return 0;
+    end
+    if (!channel_decode(addr, ch, offset)) return 1;
+    if (offset == CH_COMMAND) return command(ch, data);
+    mask = channel_mask(offset);
+    if (mask == 0) return 1;
+    if (!(chan[ch].state == ST_IDLE || chan[ch].state == ST_LOST)) return 1;
+    bank[ch][offset/4] = data & mask;
+    return 0;
+  endfunction
+
+  function apb_expect_t apb_read(int unsigned addr);
+    apb_expect_t exp;
+    int ch;
+    int unsigned offset;
+    int unsigned mask;
+    exp.data = 0;
+    exp.mask = '1;
+    exp.error = 0;
+    exp.error_care = 1;
+    if (addr <= GLOBAL_LAST) begin
+      case (addr)
+        REG_ID: exp.data = ID_VALUE;
+        REG_VERSION: exp.data = VERSION_VALUE;
+        REG_BUILD: exp.data = (num_channels & 32'h3F) | (32'(acq_en) << 8) | (32'(fll_en) << 9);
+        REG_IRQ_STATUS: begin
+          exp.data = irq_predicted();
+          exp.mask = (32'd1 << IRQ_START_REFUSED) | (32'd1 << IRQ_LOCK_LOST);
+        end
+        REG_IRQ_RAW, REG_REC_DROPPED: exp.mask = 0;
+        default: begin
+          if (global_rw(addr, mask)) begin
+            exp.data = globals[addr];
+          end else begin
+            exp.mask = 0;
+            exp.error_care = 0;
+          end
+        end
+      endcase
+      return exp;
+    end
+    if (!channel_decode(addr, ch, offset)) begin
+      exp.mask = 0;
+      exp.error_care = 0;
+      return exp;
+    end
+    case (offset)
+      CH_COMMAND: exp.data = 0;
+      CH_STATUS: begin
+        exp.data = status_word(ch);
+        exp.mask = 32'h0000_00F7;
+        if (!(chan[ch].state == ST_IDLE || chan[ch].state == ST_LOST)) exp.mask = 32'h0000_00F0;
+      end
+      CH_SAMPLE_INDEX: exp.data = chan[ch].next_index;
+      CH_AGC_GAIN, CH_AGC_COUNTS: exp.mask = 0;
+      default: exp.data = bank[ch][offset/4];
+    endcase
+    return exp;
+  endfunction
+
+  function int unsigned status_word(int ch);
+    return (32'(chan[ch].state) & 32'h7) | ((chan[ch].gen & 32'hF) << 4)
+        | ((chan[ch].lock_count & 32'hFF) << 8);
+  endfunction
+
+  // ==========================================================================
+  // Commands
+  // ==========================================================================
+
+  function bit command(int ch, int unsigned data);
+    int unsigned bits;
+    state_e state;
+    bits  = data & 32'h7;
+    state = chan[ch].state;
+    if (!(bits == CMD_START_AT || bits == CMD_START_ACQ || bits == CMD_STOP)) return 1;
+    case (bits)
+      CMD_START_AT: begin
+        if (!(state == ST_IDLE || state == ST_LOST)) return 1;
+        if (!config_valid(ch)) return 1;
+        chan[ch].start_at(chan_cfg(ch), loop_cfg());
+      end
+      CMD_START_ACQ: begin
+        if (!acq_en) return 1;
+        if (!(state == ST_IDLE || state == ST_LOST)) return 1;
+        if (!config_valid(ch)) return 1;
+        chan[ch].gen   = (chan[ch].gen + 1) % 16;
+        chan[ch].state = ST_ACQUIRE;
+        unmodelled++;
+        unmodelled_log.push_back($sformatf("ch %0d: acquisition is not modelled", ch));
+      end
+      default: begin
+        if (state == ST_IDLE) return 1;
+        chan[ch].stop();
+      end
+    endcase
+    return 0;
+  endfunction
+
+  function void agc_enable_write(int unsigned value);
+    int unsigned old_value;
+    old_value = globals[REG_AGC_ENABLE];
+    for (int ch = 0; ch < num_channels; ch++) begin
+      if (value[ch] && !old_value[ch]) chan[ch].agc.enable(agc_cfg());
+      if (!value[ch] && old_value[ch]) chan[ch].agc.disable_loop();
+    end
+  endfunction
+
+  // ==========================================================================
+  // Interrupts
+  // ==========================================================================
+
+  function int unsigned irq_predicted();
+    int unsigned bits;
+    bits = 0;
+    for (int ch = 0; ch < num_channels; ch++) begin
+      if (chan[ch].irq_start_refused) bits[IRQ_START_REFUSED] = 1;
+      if (chan[ch].irq_lock_lost) bits[IRQ_LOCK_LOST] = 1;
+    end
+    return bits;
+  endfunction
+
+  function void clear_irq(int unsigned data);
+    for (int ch = 0; ch < num_channels; ch++) begin
+      if (data[IRQ_START_REFUSED]) chan[ch].irq_start_refused = 0;
+      if (data[IRQ_LOCK_LOST]) chan[ch].irq_lock_lost = 0;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Samples
+  // ==========================================================================
+
+  function void sample (int ch, int i, int q);
+    chan[ch].sample(i, q, agc_cfg());
+  endfunction
+
+  function int unsigned close_calls();
+    int unsigned total;
+    total = 0;
+    for (int ch = 0; ch < num_channels; ch++) total += chan[ch].close_calls;
+    return total;
+  endfunction
+endclass

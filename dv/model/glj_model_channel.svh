@@ -1,0 +1,593 @@
+// ============================================================================
+// glj_model_channel.svh
+// Tracking model of one channel
+// ============================================================================
+
+class glj_model_channel;
+  int ch;
+  bit fll_en;
+  state_e state;
+  int unsigned gen;
+  int unsigned next_index;
+  int unsigned lock_count;
+  bit irq_start_refused;
+  bit irq_lock_lost;
+
+  // Arm window in samples of the channel, covers the jump and the head latency
+  int unsigned arm_window;
+  bit armed;
+  bit arm_refuse;
+  bit arm_ambiguous;
+
+  chan_cfg_t cfg;
+  loop_cfg_t loop;
+  glj_model_code code;
+  glj_model_agc agc;
+  glj_exp_record records[$];
+
+  bit trace;
+  seg_trace_t trace_log[$];
+
+  // Margin reports for decisions taken close to a threshold
+  int unsigned close_calls;
+  string close_call_log[$];
+
+  // ==========================================================================
+  // Run state
+  // ==========================================================================
+
+  int unsigned start_index;
+  longint rel;
+  cplx_t history[HISTORY];
+  real theta;
+  real fll_now;
+  real half_spacing;
+  real tau_next;
+  longint chip_count;
+
+  // Segment accumulation
+  cplx_t acc_early;
+  cplx_t acc_prompt;
+  cplx_t acc_late;
+  real mid_time;
+  int unsigned mid_chip;
+  real input_peak;
+
+  // Segment path
+  int unsigned segment;
+  real last_angle;
+  real unwrap_a;
+  real unwrap_w;
+  real dll_integrator;
+  real fll_drift;
+  real fll_value;
+  real rate_table[longint];
+  real fll_table[longint];
+  real rate_now;
+
+  // Track bookkeeping
+  bit track_decided;
+  longint track_first;
+  real interval_fll;
+  real interval_peak;
+  real seg_phase[$];
+  real seg_prompt[$];
+  real seg_coherent[$];
+  real seg_power[$];
+  real seg_time[$];
+  int unsigned seg_chip[$];
+  int unsigned seg_last_index[$];
+
+  function new(int channel, bit fll_enable);
+    ch = channel;
+    fll_en = fll_enable;
+    code = new();
+    agc = new(channel);
+    arm_window = 96;
+    reset();
+  endfunction
+
+  function void reset();
+    state = ST_IDLE;
+    gen = 0;
+    next_index = 0;
+    lock_count = 0;
+    armed = 0;
+    irq_start_refused = 0;
+    irq_lock_lost = 0;
+    agc.disable_loop();
+    records.delete();
+  endfunction
+
+  // ==========================================================================
+  // Commands
+  // ==========================================================================
+
+  function void start_at(chan_cfg_t chan_cfg, loop_cfg_t loop_cfg);
+    int unsigned distance;
+    cfg = chan_cfg;
+    loop = loop_cfg;
+    gen = (gen + 1) % 16;
+    state = ST_STARTING;
+    armed = 1;
+    distance = cfg.start_index - next_index;
+    arm_refuse = distance >= 32'h8000_0000;
+    arm_ambiguous = !arm_refuse && distance < arm_window;
+    if (arm_ambiguous) begin
+      note_close_call($sformatf(
+                      "start index %0d is position %0d samples of index %0d",
+                      cfg.start_index,
+                      arm_window,
+                      next_index
+                      ));
+    end
+  endfunction
+
+  function void stop();
+    glj_exp_record rec;
+    rec = new_event(EV_STOPPED, next_index, 0);
+    rec.index_care = 0;
+    records.push_back(rec);
+    gen = (gen + 1) % 16;
+    state = ST_IDLE;
+    lock_count = 0;
+    armed = 0;
+  endfunction
+
+  function void note_close_call(string text);
+    close_calls++;
+    close_call_log.push_back($sformatf("ch %0d gen %0d: %s", ch, gen, text));
+  endfunction
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  function glj_exp_record new_event(event_e code_value, int unsigned index, int unsigned seg);
+    glj_exp_record rec;
+    rec = new();
+    rec.kind = KIND_EVENT;
+    rec.ch = ch;
+    rec.gen = int'(gen);
+    rec.event_code = code_value;
+    rec.index = index;
+    rec.index_care = 1;
+    rec.index_time = 0.5;
+    rec.segment = seg;
+    rec.segment_care = 0;
+    rec.made_at = next_index;
+    return rec;
+  endfunction
+
+  // ==========================================================================
+  // Samples
+  // ==========================================================================
+
+  function void sample (int i, int q, agc_cfg_t agc_cfg);
+    int unsigned index;
+    index = next_index;
+    next_index++;
+    agc.sample(index, i, q, agc_cfg);
+
+    if (state == ST_STARTING && armed) begin
+      if (arm_refuse) begin
+        refuse();
+      end else if (index == cfg.start_index) begin
+        begin_run();
+      end
+    end
+
+    if (state == ST_PULLIN || state == ST_TRACK) begin
+      run_sample(c_make(real'(i), real'(q)));
+    end
+  endfunction
+
+  function void refuse();
+    glj_exp_record rec;
+    rec = new_event(EV_START_REFUSED, cfg.start_index, 0);
+    records.push_back(rec);
+    armed = 0;
+    state = ST_IDLE;
+    irq_start_refused = 1;
+  endfunction
+
+  function void begin_run();
+    glj_exp_record rec;
+    int unsigned first_chip;
+    real start_phase;
+
+    armed = 0;
+    state = ST_PULLIN;
+    start_index = cfg.start_index;
+    rec = new_event(EV_STARTED, start_index, 0);
+    rec.made_at = start_index;
+    records.push_back(rec);
+
+    // First chip and its centre
+    start_phase = real'(cfg.start_chip) + real'(cfg.start_frac) / PHASE_SCALE;
+    first_chip = cfg.start_chip + ((cfg.start_frac != 0) ? 1 : 0);
+    tau_next = 2.0 * (real'(first_chip) - start_phase);
+    code.configure(cfg);
+    code.jump(first_chip);
+
+    foreach (history[k]) history[k] = c_make(0.0, 0.0);
+    rel = 0;
+    theta = 0.0;
+    fll_now = 0.0;
+    half_spacing = 2.0 * real'(cfg.spacing) / 64.0;
+    chip_count = 0;
+    clear_segment();
+
+    segment = 0;
+    lock_count = 0;
+    last_angle = 0.0;
+    unwrap_a = 0.0;
+    unwrap_w = 0.0;
+    dll_integrator = 0.0;
+    fll_drift = 0.0;
+    fll_value = 0.0;
+    rate_table.delete();
+    fll_table.delete();
+    rate_now = 0.0;
+    track_decided = 0;
+    track_first = 0;
+    clear_interval();
+  endfunction
+
+  function void clear_segment();
+    acc_early  = c_make(0.0, 0.0);
+    acc_prompt = c_make(0.0, 0.0);
+    acc_late   = c_make(0.0, 0.0);
+    input_peak = 0.0;
+  endfunction
+
+  function void clear_interval();
+    seg_phase.delete();
+    seg_prompt.delete();
+    seg_coherent.delete();
+    seg_power.delete();
+    seg_time.delete();
+    seg_chip.delete();
+    seg_last_index.delete();
+    interval_peak = 0.0;
+  endfunction
+
+  // ==========================================================================
+  // Interpolation
+  // ==========================================================================
+
+  function cplx_t x_at(longint k);
+    if (k < 0 || k >= rel) return c_make(0.0, 0.0);
+    return history[k[HISTORY_BITS-1:0]];
+  endfunction
+
+  // Upsampled sequence at four samples per chip
+  function cplx_t u_at(longint m);
+    cplx_t  sum;
+    longint n;
+    if (m % 2 == 0) return x_at(m / 2);
+    n   = (m - 1) / 2;
+    sum = c_make(0.0, 0.0);
+    for (int k = 0; k < 4; k++) begin
+      sum = c_add(
+          sum,
+          c_scale(
+              c_add(x_at(n - longint'(k)), x_at(n + 1 + longint'(k))), HALF_BAND[k] / 65536.0)
+      );
+    end
+    return sum;
+  endfunction
+
+  function cplx_t v_at(real t);
+    real p;
+    longint m0;
+    real mu;
+    cplx_t y_m1;
+    cplx_t y_0;
+    cplx_t y_1;
+    cplx_t y_2;
+    cplx_t c1;
+    cplx_t c2;
+    cplx_t c3;
+    p = 2.0 * t;
+    m0 = longint'($floor(p));
+    mu = p - real'(m0);
+    y_m1 = u_at(m0 - 1);
+    y_0 = u_at(m0);
+    y_1 = u_at(m0 + 1);
+    y_2 = u_at(m0 + 2);
+    c3 = c_add(c_scale(c_sub(y_2, y_m1), 1.0 / 6.0), c_scale(c_sub(y_0, y_1), 0.5));
+    c2 = c_sub(c_scale(c_add(y_m1, y_1), 0.5), y_0);
+    c1 = c_sub(c_sub(c_sub(y_1, c_scale(y_2, 1.0 / 6.0)), c_scale(y_0, 0.5)),
+               c_scale(y_m1, 1.0 / 3.0));
+    return c_add(c_scale(c_add(c_scale(c_add(c_scale(c3, mu), c2), mu), c1), mu), y_0);
+  endfunction
+
+  // ==========================================================================
+  // Per-sample run
+  // ==========================================================================
+
+  function void run_sample(cplx_t x);
+    longint due;
+    history[rel[HISTORY_BITS-1:0]] = x;
+    rel++;
+    if (abs_real(x.re) > input_peak) input_peak = abs_real(x.re);
+    if (abs_real(x.im) > input_peak) input_peak = abs_real(x.im);
+
+    // Chip due on this sample
+    due = longint'($floor(tau_next)) + longint'(EVAL_DELAY);
+    if (due < rel - 1) begin
+      $error("model ch %0d: chip at %f missed on sample %0d", ch, tau_next, rel - 1);
+    end
+    if (due == rel - 1) begin
+      chip(rel - 1);
+    end
+
+    // NCO advance after the sample
+    if (state == ST_PULLIN || state == ST_TRACK) begin
+      theta = theta + (real'(cfg.nco_freq) + fll_now) / TWO_POW_32;
+      theta = theta - $floor(theta);
+    end
+  endfunction
+
+  function void chip(longint sample_rel);
+    cplx_t rotor;
+    cplx_t pilot;
+    cplx_t early;
+    cplx_t prompt;
+    cplx_t late;
+    int unsigned position;
+    real tau;
+    longint next_segment;
+
+    tau = tau_next;
+    position = 32'(chip_count % longint'(SEGMENT_CHIPS));
+    rotor = c_rotor(theta);
+    pilot = code.value();
+    early = c_mul(v_at(tau - half_spacing), rotor);
+    prompt = c_mul(v_at(tau), rotor);
+    late = c_mul(v_at(tau + half_spacing), rotor);
+    acc_early = c_add(acc_early, c_mul_conj(early, pilot));
+    acc_prompt = c_add(acc_prompt, c_mul_conj(prompt, pilot));
+    acc_late = c_add(acc_late, c_mul_conj(late, pilot));
+    if (position == MIDDLE_CHIP) begin
+      mid_time = tau;
+      mid_chip = code.chip;
+    end
+    code.step();
+    chip_count++;
+
+    if (position == SEGMENT_CHIPS - 1) begin
+      segment_end(sample_rel, tau);
+      if (!(state == ST_PULLIN || state == ST_TRACK)) return;
+      if (fll_table.exists(longint'(segment) - 1)) begin
+        fll_now = fll_table[longint'(segment)-1];
+      end
+    end
+
+    // Next chip centre with the rate in force for it
+    next_segment = chip_count / longint'(SEGMENT_CHIPS);
+    if (rate_table.exists(next_segment)) rate_now = rate_table[next_segment];
+    tau_next = tau + 2.0 + rate_now;
+  endfunction
+
+  // ==========================================================================
+  // Segment path
+  // ==========================================================================
+
+  function void segment_end(longint sample_rel, real tau_last);
+    real mag_early;
+    real mag_prompt;
+    real mag_late;
+    real angle;
+    real pred;
+    real residual;
+    real phase;
+    real disc;
+    real rate;
+    real err;
+    bit good;
+    bit in_track;
+    longint seg;
+    int unsigned last_index;
+    glj_exp_record rec;
+
+    seg = longint'(segment);
+    last_index = start_index + 32'(sample_rel);
+    mag_early = clamp(c_abs(acc_early) / MAG_UNIT, 0.0, MAG_MAX);
+    mag_prompt = clamp(c_abs(acc_prompt) / MAG_UNIT, 0.0, MAG_MAX);
+    mag_late = clamp(c_abs(acc_late) / MAG_UNIT, 0.0, MAG_MAX);
+    angle = c_turns(acc_prompt);
+
+    // Phase unwrap against the prediction
+    pred = unwrap_a + unwrap_w;
+    residual = wrap_turn(angle - pred);
+    if (abs_real(residual) > 0.5 - 1.0e-4) begin
+      note_close_call($sformatf("segment %0d unwrap residual %f", seg, residual));
+    end
+    phase = pred + residual;
+    unwrap_a = pred + residual / 2.0;
+    unwrap_w = unwrap_w + residual / 8.0;
+
+    // Lock count
+    good = mag_prompt >= real'(loop.lock_threshold);
+    if (abs_real(mag_prompt - real'(loop.lock_threshold)) < mag_tolerance(mag_prompt)) begin
+      note_close_call($sformatf("segment %0d prompt %f at threshold", seg, mag_prompt));
+    end
+    if (good) begin
+      if (lock_count < loop.lock_max) lock_count++;
+    end else if (lock_count > 0) begin
+      lock_count--;
+    end
+
+    // DLL
+    disc = (mag_late + mag_early > 0.0) ? (mag_late - mag_early) / (mag_late + mag_early) : 0.0;
+    dll_integrator = dll_integrator + real'(loop.dll_ki) * disc / 536870912.0;
+    rate = clamp(dll_integrator + real'(loop.dll_kp) * disc / 2097152.0, -RATE_LIMIT, RATE_LIMIT);
+    rate_table[seg+2] = rate;
+
+    if (trace) begin
+      seg_trace_t entry;
+      entry.segment = 32'(seg);
+      entry.last_index = last_index;
+      entry.mag_early = mag_early;
+      entry.mag_prompt = mag_prompt;
+      entry.mag_late = mag_late;
+      entry.angle = angle;
+      entry.phase = phase;
+      entry.disc = disc;
+      entry.rate = rate;
+      entry.fll = fll_now;
+      entry.lock_count = lock_count;
+      trace_log.push_back(entry);
+    end
+
+    in_track = track_decided && seg >= track_first;
+
+    // FLL from the segment in pull-in, none from the segment after the track decision
+    if (!track_decided) begin
+      err = (seg == 0) ? 0.0 : wrap_turn(angle - last_angle) * NCO_PER_TURN_PER_SEGMENT;
+      if (seg != 0 && abs_real(wrap_turn(angle - last_angle)) > 0.5 - 1.0e-4) begin
+        note_close_call($sformatf("segment %0d frequency error at half a turn", seg));
+      end
+      if (fll_en) begin
+        fll_drift = fll_drift + real'(loop.fll_ki_pullin) * err / 16777216.0;
+        fll_value = clamp(fll_value + real'(loop.fll_kp_pullin) * err / 65536.0 + fll_drift,
+                          -FLL_LIMIT, FLL_LIMIT);
+        fll_table[seg+1] = fll_value;
+      end
+    end
+    last_angle = angle;
+
+    if (in_track) begin
+      if ((seg - track_first) % longint'(loop.interval_n) == 0) begin
+        interval_fll = fll_now;
+      end
+      seg_phase.push_back(phase);
+      seg_prompt.push_back(mag_prompt);
+      seg_coherent.push_back(c_mul_conj(c_sub(acc_late, acc_early), acc_prompt).re);
+      seg_power.push_back(c_norm(acc_prompt));
+      seg_time.push_back(mid_time);
+      seg_chip.push_back(mid_chip);
+      seg_last_index.push_back(last_index);
+      if (input_peak > interval_peak) interval_peak = input_peak;
+      if (seg_phase.size() == loop.interval_n) begin
+        rec = interval_end(seg);
+        if (lock_count == 0) rec.optional = 1;
+        records.push_back(rec);
+        clear_interval();
+      end
+    end
+
+    // State changes
+    if (!track_decided && lock_count >= loop.lock_track) begin
+      track_decided = 1;
+      track_first = seg + 2;
+      state = ST_TRACK;
+      rec = new_event(EV_TRACK, last_index, 32'(seg));
+      rec.segment_care = 1;
+      rec.index_time = tau_last - $floor(tau_last);
+      records.push_back(rec);
+    end else if (!track_decided && seg + 1 >= longint'(loop.pullin_limit)) begin
+      enter_lost(last_index, seg, tau_last);
+    end else if (track_decided && lock_count == 0) begin
+      enter_lost(last_index, seg, tau_last);
+    end
+
+    segment++;
+    clear_segment();
+  endfunction
+
+  function void enter_lost(int unsigned last_index, longint seg, real tau_last);
+    glj_exp_record rec;
+    rec = new_event(EV_LOCK_LOST, last_index, 32'(seg));
+    rec.segment_care = 1;
+    rec.index_time = tau_last - $floor(tau_last);
+    records.push_back(rec);
+    gen = (gen + 1) % 16;
+    state = ST_LOST;
+    irq_lock_lost = 1;
+  endfunction
+
+  // ==========================================================================
+  // Interval measurement
+  // ==========================================================================
+
+  function glj_exp_record interval_end(longint seg);
+    glj_exp_record rec;
+    int n;
+    int m;
+    real sum_phase;
+    real sum_weighted;
+    real slope;
+    real residual_freq;
+    real sum_coherent;
+    real sum_power;
+    real rho;
+    real mean_time;
+    real sum_mag;
+    longint ref_floor;
+    real phase_rec;
+    real err;
+
+    n = int'(loop.interval_n);
+    m = n / 2;
+    sum_phase = 0.0;
+    sum_weighted = 0.0;
+    sum_coherent = 0.0;
+    sum_power = 0.0;
+    mean_time = 0.0;
+    sum_mag = 0.0;
+    for (int j = 0; j < n; j++) begin
+      sum_phase += seg_phase[j];
+      sum_weighted += real'(j) * seg_phase[j];
+      sum_coherent += seg_coherent[j];
+      sum_power += seg_power[j];
+      mean_time += seg_time[j] / real'(n);
+      sum_mag += seg_prompt[j];
+    end
+
+    // Regression slope and residual frequency
+    slope = (n > 1) ? 12.0 * (sum_weighted - real'(n - 1) / 2.0 * sum_phase)
+        / (real'(n) * (real'(n) * real'(n) - 1.0)) : 0.0;
+    residual_freq = slope * NCO_PER_TURN_PER_SEGMENT;
+
+    // Coherent timing residual and code phase
+    rho = (sum_power > 0.0) ? real'(loop.disc_gain) / 4096.0 * sum_coherent / sum_power : 0.0;
+    ref_floor = longint'($floor(seg_time[m]));
+    phase_rec = real'(seg_chip[m]) + 256.0 * (real'(n - 1) / 2.0 - real'(m))
+        - (mean_time - real'(ref_floor)) / 2.0 - rho;
+
+    rec = new();
+    rec.kind = KIND_TRACK;
+    rec.ch = ch;
+    rec.gen = int'(gen);
+    rec.made_at = next_index;
+    rec.interval = 32'((seg - track_first) / longint'(loop.interval_n));
+    rec.segments = loop.interval_n;
+    rec.sat = 0;
+    rec.sat_care = interval_peak < QUIET_LEVEL;
+    rec.code_lock = lock_count > 0;
+    rec.freq_lock = abs_real(residual_freq) < real'(loop.freq_lock_threshold);
+    rec.freq_lock_care = abs_real(abs_real(residual_freq) - real'(loop.freq_lock_threshold)) >
+        freq_tolerance(n);
+    rec.prompt_mag = sum_mag / real'(n);
+    rec.ref_index = start_index + 32'(ref_floor);
+    rec.ref_time = seg_time[m] - real'(ref_floor);
+    rec.freq = (real'(cfg.nco_freq) + interval_fll + residual_freq) * REC_FREQ_SCALE;
+    rec.period = cfg.period;
+    rec.code_phase = mod_real(phase_rec, real'(cfg.period));
+    rec.rho = rho;
+    rec.mean_offset = mean_time - real'(ref_floor);
+
+    // FLL from the interval
+    if (fll_en) begin
+      err = residual_freq;
+      fll_drift = fll_drift + real'(loop.fll_ki_track) * err / 16777216.0;
+      fll_value = clamp(fll_value + real'(loop.fll_kp_track) * err / 65536.0 + fll_drift,
+                        -FLL_LIMIT, FLL_LIMIT);
+      fll_table[seg+longint'(loop.interval_n)] = fll_value;
+    end
+    return rec;
+  endfunction
+endclass

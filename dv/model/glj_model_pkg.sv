@@ -1,0 +1,17 @@
+// ============================================================================
+// glj_model_pkg.sv
+// Reference model classes of the receiver
+// ============================================================================
+
+// Several classes share one included file, so the file names cannot match.
+/* verilator lint_off DECLFILENAME */
+package glj_model_pkg;
+
+  `include "glj_model_types.svh"
+  `include "glj_model_code.svh"
+  `include "glj_model_agc.svh"
+  `include "glj_model_channel.svh"
+  `include "glj_model.svh"
+
+endpackage
+/* verilator lint_on DECLFILENAME */

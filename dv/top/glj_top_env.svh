@@ -1,0 +1,357 @@
+// ============================================================================
+// glj_top_env.svh
+// Streams, APB driver, reset and model hooks of the top testbench
+// ============================================================================
+
+class glj_apb_req;
+  bit write;
+  int unsigned addr;
+  int unsigned data;
+  bit [3:0] strb;
+  bit check;
+  bit done;
+  bit error;
+  int unsigned rdata;
+endclass
+
+class glj_top_env;
+  virtual glj_top_if vif;
+  glj_source_vif sample_vif;
+  glj_model model;
+  glj_top_scoreboard sb;
+  int unsigned seed;
+
+  // Channelizer, sample driver and acceptors
+  glj_channelizer channelizer;
+  glj_interleaver interleaver;
+  glj_ready_pattern gain_ready;
+  glj_ready_pattern rec_ready;
+  glj_sample_driver driver;
+  glj_gain_acceptor gain_acceptor;
+  glj_record_acceptor rec_acceptor;
+
+  longint unsigned cycles;
+  int unsigned apb_errors;
+  string first_apb_error;
+  longint unsigned accepted;
+  int unsigned rec_count;
+  int unsigned gain_count;
+
+  // APB
+  glj_apb_req apb_queue[$];
+  glj_apb_req apb_now;
+  int apb_phase;
+  int unsigned apb_wait;
+
+  // Reset
+  glj_apb_req release_access;
+  bit in_reset;
+  int unsigned reset_left;
+  bit reset_release;
+  int unsigned resets;
+
+  function new(virtual glj_top_if control_if, glj_source_vif samples, glj_sink_vif gains,
+               glj_record_vif records, glj_model reference_model, int unsigned run_seed);
+    vif = control_if;
+    sample_vif = samples;
+    model = reference_model;
+    seed = run_seed;
+    sb = new(reference_model, run_seed);
+    channelizer = new();
+    interleaver = new(ORDER_ROUND_ROBIN, 1.0, 64'(run_seed), 1);
+    gain_ready = new(READY_ALWAYS, 64'(run_seed) + 1);
+    rec_ready = new(READY_ALWAYS, 64'(run_seed) + 2);
+    driver = new(samples, channelizer, interleaver);
+    driver.enable = 0;
+    gain_acceptor = new(gains, channelizer, gain_ready);
+    rec_acceptor = new(records, rec_ready);
+    cycles = 0;
+    apb_errors = 0;
+    first_apb_error = "";
+    accepted = 0;
+    rec_count = 0;
+    gain_count = 0;
+    apb_now = null;
+    release_access = null;
+    apb_phase = 0;
+    in_reset = 1;
+    reset_left = 0;
+    reset_release = 0;
+    resets = 0;
+  endfunction
+
+  function void apb_fail(string text);
+    apb_errors++;
+    if (apb_errors == 1) first_apb_error = $sformatf("seed %0d, %s", seed, text);
+    if (apb_errors <= 20) $display("apb: %s", text);
+  endfunction
+
+  // ==========================================================================
+  // Channel order and ready patterns
+  // ==========================================================================
+
+  function void order(glj_order_e channel_order, bit [MAX_CHANNELS-1:0] channels, real rate = 1.0,
+                      int run_low = 64, int run_high = 4096);
+    if (channels == '0) begin
+      driver.enable = 0;
+      return;
+    end
+    driver.interleaver = new(channel_order, rate, 64'(seed) + cycles, channels);
+    driver.interleaver.run_low = run_low;
+    driver.interleaver.run_high = run_high;
+    driver.enable = channels != '0;
+  endfunction
+
+  function void ready(glj_ready_pattern pattern, glj_ready_e mode, real probability = 0.5,
+                      int open_high = 64, int stall_high = 2000);
+    pattern.mode = mode;
+    pattern.probability = probability;
+    pattern.open_high = open_high;
+    pattern.stall_low = stall_high / 2;
+    pattern.stall_high = stall_high;
+  endfunction
+
+  // ==========================================================================
+  // Clocked process
+  // ==========================================================================
+
+  task run();
+    forever begin
+      @(sample_vif.source_cb);
+      cycle();
+    end
+  endtask
+
+  task cycle();
+    bit rst_seen;
+    cycles++;
+    rst_seen = sample_vif.source_cb.i_rst_n;
+
+    // Reset seen by the block
+    if (!rst_seen && !in_reset) begin
+      in_reset = 1;
+      resets++;
+      model.reset();
+      sb.flush();
+      apb_phase = 0;
+      if (apb_now != null) apb_fail($sformatf("access to 0x%03x cut by reset", apb_now.addr));
+      apb_now = null;
+    end
+    if (rst_seen) in_reset = 0;
+
+    // Transfers at the edge: samples before gain words, both before the next sample
+    if (rst_seen) begin
+      observe_sample();
+      observe_gain();
+      observe_records();
+    end
+    if (!rst_seen) begin
+      channelizer.block_reset();
+      driver.on_reset();
+      rec_acceptor.on_reset();
+    end
+
+    drive_apb(rst_seen);
+    drive_reset();
+    driver.drive();
+    gain_acceptor.drive();
+    rec_acceptor.drive();
+  endtask
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+
+  function void observe_sample();
+    int ch;
+    if (!(driver.presented && sample_vif.source_cb.tready)) return;
+    ch = driver.presented_channel;
+    model.sample(ch, driver.presented_sample.i, driver.presented_sample.q);
+    driver.observe();
+    if (block_index(ch) != model.chan[ch].next_index) begin
+      $fatal(1, "env: ch %0d index %0d, model %0d", ch, block_index(ch), model.chan[ch].next_index);
+    end
+    accepted++;
+  endfunction
+
+  function void observe_gain();
+    glj_gain_word_t word;
+    int words;
+    words = gain_acceptor.words.size();
+    gain_acceptor.observe(longint'(cycles));
+    if (gain_acceptor.words.size() == words) return;
+    word = gain_acceptor.words[words];
+    sb.applied(word.channel, 32'(word.apply_field), 32'(word.next_index), 32'(word.effect_index));
+    sb.gain(word.channel, int'(signed'(word.gain)), 32'(word.apply_field), 32'(word.next_index));
+    gain_count++;
+  endfunction
+
+  function void observe_records();
+    glj_record rec;
+    int ch;
+    rec_acceptor.observe();
+    while (rec_acceptor.records.size() > 0) begin
+      rec = rec_acceptor.records.pop_front();
+      ch  = int'(rec.words[0][123:119]);
+      sb.record(rec.words, model.chan[ch].next_index);
+      rec_count++;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Reset and APB
+  // ==========================================================================
+
+  function void drive_reset();
+    if (reset_left > 0) begin
+      reset_left--;
+      vif.i_rst_n <= 1'b0;
+      if (reset_left == 0) reset_release = 1;
+    end else if (reset_release) begin
+      reset_release = 0;
+      vif.i_rst_n <= 1'b1;
+    end
+  endfunction
+
+  function void apb_complete(glj_apb_req req);
+    bit exp_error;
+    apb_expect_t exp;
+    req.error = vif.pslverr;
+    req.rdata = vif.prdata;
+    req.done  = 1;
+    if (req.write) begin
+      exp_error = model.apb_write(req.addr, req.data, req.strb);
+      if (req.check && req.error != exp_error) begin
+        apb_fail($sformatf(
+                 "write 0x%08x to 0x%03x: PSLVERR %0d, expected %0d",
+                 req.data,
+                 req.addr,
+                 req.error,
+                 exp_error
+                 ));
+      end
+      if (!exp_error && req.addr == REG_AGC_ENABLE) begin
+        for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
+          if (req.data[ch]) sb.agc_enabled(ch);
+        end
+      end
+    end else begin
+      exp = model.apb_read(req.addr);
+      if (req.check && exp.error_care && req.error != exp.error) begin
+        apb_fail($sformatf(
+                 "read of 0x%03x: PSLVERR %0d, expected %0d", req.addr, req.error, exp.error));
+      end
+      if (req.check && ((req.rdata ^ exp.data) & exp.mask) != 0) begin
+        apb_fail($sformatf(
+                 "read of 0x%03x: 0x%08x, expected 0x%08x under mask 0x%08x",
+                 req.addr,
+                 req.rdata,
+                 exp.data,
+                 exp.mask
+                 ));
+      end
+    end
+  endfunction
+
+  function void drive_apb(bit rst_seen);
+    case (apb_phase)
+      2: begin
+        if (rst_seen && vif.pready) begin
+          apb_complete(apb_now);
+          apb_now   = null;
+          apb_phase = 0;
+          vif.psel <= 1'b0;
+          vif.penable <= 1'b0;
+        end else begin
+          apb_wait++;
+          if (apb_wait == 2) apb_fail($sformatf("wait state on 0x%03x", apb_now.addr));
+        end
+      end
+      1: begin
+        vif.penable <= 1'b1;
+        apb_phase = 2;
+        apb_wait  = 0;
+      end
+      default: ;
+    endcase
+
+    // Next access, the first one on the clock that releases reset
+    if (apb_phase == 0 && reset_release && release_access != null) begin
+      apb_now = release_access;
+      release_access = null;
+    end else if (apb_phase == 0 && apb_queue.size() > 0 && rst_seen && reset_left == 0
+                 && !reset_release) begin
+      apb_now = apb_queue.pop_front();
+    end
+    if (apb_phase == 0 && apb_now != null) begin
+      vif.psel <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite <= apb_now.write;
+      vif.paddr <= 12'(apb_now.addr);
+      vif.pwdata <= apb_now.write ? apb_now.data : 32'($urandom());
+      vif.pstrb <= apb_now.write ? apb_now.strb : 4'($urandom());
+      vif.pprot <= 3'($urandom());
+      apb_phase = 1;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Test-facing tasks
+  // ==========================================================================
+
+  function int unsigned block_index(int ch);
+    return 32'(channelizer.next_index(ch));
+  endfunction
+
+  task wait_cycles(int unsigned count);
+    repeat (count) @(sample_vif.source_cb);
+  endtask
+
+  task apb(glj_apb_req req);
+    apb_queue.push_back(req);
+    while (!req.done) @(sample_vif.source_cb);
+  endtask
+
+  task write(int unsigned addr, int unsigned data, bit [3:0] strb = 4'hF, bit check = 1);
+    glj_apb_req req;
+    req = new();
+    req.write = 1;
+    req.addr = addr;
+    req.data = data;
+    req.strb = strb;
+    req.check = check;
+    apb(req);
+  endtask
+
+  task read(int unsigned addr, output int unsigned data, input bit check = 1);
+    glj_apb_req req;
+    req = new();
+    req.write = 0;
+    req.addr = addr;
+    req.check = check;
+    apb(req);
+    data = req.rdata;
+  endtask
+
+  // Reset for a number of clocks, with an access on the clock after it
+  task reset(int unsigned length, glj_apb_req first_access = null);
+    reset_left = length;
+    release_access = first_access;
+    while (reset_left > 0 || reset_release) @(sample_vif.source_cb);
+    if (first_access != null) begin
+      while (!first_access.done) @(sample_vif.source_cb);
+    end
+  endtask
+
+  // No sample presented for a few clocks
+  task pause_input(int unsigned settle);
+    driver.enable = 0;
+    wait_cycles(1);
+    while (driver.presented) @(sample_vif.source_cb);
+    wait_cycles(settle);
+  endtask
+
+  task resume_input();
+    driver.enable = 1;
+  endtask
+endclass

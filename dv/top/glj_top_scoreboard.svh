@@ -1,0 +1,475 @@
+// ============================================================================
+// glj_top_scoreboard.svh
+// Records and gain words of glj_top against the model
+// ============================================================================
+
+class glj_top_record;
+  logic [127:0] words[$];
+  int kind;
+  int ch;
+  int gen;
+  int event_code;
+  int unsigned index;
+  int unsigned segment;
+  int unsigned interval;
+  int unsigned segments;
+  bit sat;
+  bit code_lock;
+  bit freq_lock;
+  int unsigned prompt_mag;
+  int unsigned ref_index;
+  longint freq;
+  longint unsigned code_phase;
+  string reserved_error;
+
+  function new(logic [127:0] record_words[$]);
+    logic [127:0] w0;
+    logic [127:0] w1;
+    words = record_words;
+    w0 = words[0];
+    kind = int'(w0[127:124]);
+    ch = int'(w0[123:119]);
+    gen = int'(w0[118:115]);
+    reserved_error = "";
+    if ($isunknown(w0)) reserved_error = "unknown bits in word 0";
+    if (kind == KIND_TRACK) begin
+      interval = 32'(w0[111:96]);
+      segments = 32'(w0[95:88]);
+      sat = w0[82];
+      code_lock = w0[81];
+      freq_lock = w0[80];
+      prompt_mag = 32'(w0[79:64]);
+      ref_index = w0[63:32];
+      if (w0[114:112] != 0 || w0[87:83] != 0 || w0[31:0] != 0) begin
+        reserved_error = "reserved bits of word 0 set";
+      end
+      if (words.size() == 2) begin
+        w1 = words[1];
+        freq = longint'(signed'(w1[127:88]));
+        code_phase = 64'(w1[87:47]);
+        if (w1[46:0] != 0) reserved_error = "reserved bits of word 1 set";
+        if ($isunknown(w1)) reserved_error = "unknown bits in word 1";
+      end
+    end else if (kind == KIND_EVENT) begin
+      event_code = int'(w0[111:108]);
+      index = w0[95:64];
+      segment = 32'(w0[63:48]);
+      if (w0[114:112] != 0 || w0[107:96] != 0 || w0[47:0] != 0) begin
+        reserved_error = "reserved bits of the event word set";
+      end
+    end
+  endfunction
+
+  function int expected_words();
+    return (kind == KIND_TRACK) ? 2 : 1;
+  endfunction
+
+  function string describe();
+    if (kind == KIND_EVENT) begin
+      return $sformatf("event ch %0d gen %0d code %0d index %0d seg %0d", ch, gen, event_code,
+                       index, segment);
+    end
+    if (kind == KIND_TRACK) begin
+      return $sformatf(
+          "track ch %0d gen %0d interval %0d N %0d sref %0d freq %0d phase %0.5f mag %0d lock %0d%0d",
+          ch,
+          gen,
+          interval,
+          segments,
+          ref_index,
+          freq,
+          real'(code_phase) / PHASE_SCALE,
+          prompt_mag,
+          code_lock,
+          freq_lock
+      );
+    end
+    return $sformatf("record type %0d ch %0d gen %0d, %0d words", kind, ch, gen, words.size());
+  endfunction
+endclass
+
+// ============================================================================
+// Scoreboard
+// ============================================================================
+
+class glj_top_scoreboard;
+  glj_model model;
+  int unsigned seed;
+
+  int unsigned errors;
+  int unsigned print_limit;
+  string first_error;
+  int unsigned track_matched;
+  int unsigned track_per_ch[MAX_CHANNELS];
+  int unsigned events_matched;
+  int unsigned optional_skipped;
+  int unsigned stale_dropped;
+  bit allow_drops;
+  int unsigned dropped;
+  int unsigned gain_matched;
+  int unsigned gain_late;
+  int unsigned gain_replaced;
+  int unsigned apply_checked;
+  real worst_freq;
+  real worst_phase;
+  real worst_mag;
+  real worst_gain;
+
+  // Gain word state per channel
+  int next_block[MAX_CHANNELS];
+  int anchor_block[MAX_CHANNELS];
+  real anchor_gain[MAX_CHANNELS];
+  real anchor_integrator[MAX_CHANNELS];
+  int last_gain[MAX_CHANNELS];
+  int unsigned late_count[MAX_CHANNELS];
+  int unsigned replaced_count[MAX_CHANNELS];
+
+  function new(glj_model reference_model, int unsigned run_seed);
+    model  = reference_model;
+    seed   = run_seed;
+    errors = 0;
+    if (!$value$plusargs("print_limit=%d", print_limit)) print_limit = 20;
+    first_error = "";
+    allow_drops = 0;
+    dropped = 0;
+    foreach (track_per_ch[ch]) track_per_ch[ch] = 0;
+    flush();
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    if (errors == 1) first_error = $sformatf("seed %0d, %s", seed, text);
+    if (errors <= print_limit) $display("scoreboard: %s", text);
+  endfunction
+
+  // Everything in flight is lost in a reset
+  function void flush();
+    for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
+      next_block[ch] = 0;
+      anchor_block[ch] = -1;
+      anchor_gain[ch] = 0.0;
+      anchor_integrator[ch] = 0.0;
+      last_gain[ch] = 0;
+      late_count[ch] = 0;
+      replaced_count[ch] = 0;
+    end
+  endfunction
+
+  // Restart of the gain word bookkeeping when the AGC of a channel is enabled
+  function void agc_enabled(int ch);
+    next_block[ch] = 0;
+    anchor_block[ch] = -1;
+    anchor_gain[ch] = 0.0;
+    anchor_integrator[ch] = 0.0;
+    late_count[ch] = 0;
+    replaced_count[ch] = 0;
+  endfunction
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  function string compare_track(glj_exp_record exp, glj_top_record got);
+    string diff;
+    real freq_tol;
+    real phase_exp;
+    real phase_got;
+    real distance;
+    real mag_tol;
+    int unsigned ref_exp;
+    diff = "";
+    if (got.interval != exp.interval) diff = {diff, " interval"};
+    if (got.segments != exp.segments) diff = {diff, " N"};
+    if (exp.sat_care && got.sat != exp.sat) diff = {diff, " saturation"};
+    if (got.code_lock != exp.code_lock) diff = {diff, " code lock"};
+    if (exp.freq_lock_care && got.freq_lock != exp.freq_lock) diff = {diff, " frequency lock"};
+
+    // Magnitude
+    mag_tol = mag_tolerance(exp.prompt_mag);
+    if (abs_real(real'(got.prompt_mag) - exp.prompt_mag) > worst_mag) begin
+      worst_mag = abs_real(real'(got.prompt_mag) - exp.prompt_mag);
+    end
+    if (abs_real(real'(got.prompt_mag) - clamp(exp.prompt_mag, 0.0, MAG_MAX)) > mag_tol) begin
+      diff = {diff, " magnitude"};
+    end
+
+    // Frequency
+    freq_tol = freq_tolerance(int'(exp.segments)) * REC_FREQ_SCALE;
+    if (abs_real(real'(got.freq) - exp.freq) > worst_freq) begin
+      worst_freq = abs_real(real'(got.freq) - exp.freq);
+    end
+    if (abs_real(real'(got.freq) - exp.freq) > freq_tol) diff = {diff, " frequency"};
+
+    // Reference index, one sample either way when the middle chip sits on a sample
+    phase_exp = exp.code_phase;
+    ref_exp   = exp.ref_index;
+    if (got.ref_index != ref_exp) begin
+      if (got.ref_index == ref_exp + 1 && exp.ref_time > 1.0 - TIME_MARGIN) begin
+        phase_exp = mod_real(phase_exp - 0.5, real'(exp.period));
+      end else if (got.ref_index == ref_exp - 1 && exp.ref_time < TIME_MARGIN) begin
+        phase_exp = mod_real(phase_exp + 0.5, real'(exp.period));
+      end else begin
+        diff = {diff, " reference_model index"};
+      end
+    end
+
+    // Code phase on the circle of the period
+    phase_got = real'(got.code_phase) / PHASE_SCALE;
+    distance  = circular_distance(phase_got, phase_exp, real'(exp.period));
+    if (distance > worst_phase) worst_phase = distance;
+    if (distance > PHASE_TOLERANCE) diff = {diff, " code phase"};
+    return diff;
+  endfunction
+
+  function string compare_event(glj_exp_record exp, glj_top_record got);
+    string diff;
+    diff = "";
+    if (got.event_code != int'(exp.event_code)) diff = {diff, " event"};
+    if (exp.index_care && got.index != exp.index) begin
+      if (!((got.index == exp.index + 1 && exp.index_time > 1.0 - TIME_MARGIN)
+          || (got.index == exp.index - 1 && exp.index_time < TIME_MARGIN))) begin
+        diff = {diff, " index"};
+      end
+    end
+    if (exp.segment_care && got.segment != exp.segment) diff = {diff, " segment"};
+    return diff;
+  endfunction
+
+  function string compare(glj_exp_record exp, glj_top_record got);
+    string diff;
+    diff = "";
+    if (got.kind != int'(exp.kind)) return " type";
+    if (got.gen != exp.gen) diff = {diff, " generation"};
+    if (got.kind == KIND_TRACK) return {diff, compare_track(exp, got)};
+    return {diff, compare_event(exp, got)};
+  endfunction
+
+  // A stopped run may lose the records it had not written yet
+  function int unsigned stop_window();
+    return (model.loop_cfg().interval_n + 2) * SEGMENT_CHIPS * 2;
+  endfunction
+
+  function void record(logic [127:0] words[$], int unsigned index_now);
+    glj_top_record got;
+    glj_exp_record exp;
+    string diff;
+    int ch;
+    int stop_pos;
+    int unsigned stop_made;
+
+    got = new(words);
+    ch  = got.ch;
+    if (got.reserved_error != "")
+      fail($sformatf("ch %0d: %s in %s", ch, got.reserved_error, got.describe()));
+    if (words.size() != got.expected_words()) begin
+      fail($sformatf("ch %0d: %0d words in %s", ch, words.size(), got.describe()));
+      return;
+    end
+    if (ch >= model.num_channels) begin
+      fail($sformatf("record of channel %0d beyond the build", ch));
+      return;
+    end
+
+    // Stopped event: the stopped run's unwritten records are dropped
+    if (got.kind == KIND_EVENT && got.event_code == EV_STOPPED) begin
+      stop_pos = -1;
+      foreach (model.chan[ch].records[k]) begin
+        if (model.chan[ch].records[k].kind == KIND_EVENT
+            && model.chan[ch].records[k].event_code == EV_STOPPED) begin
+          stop_pos = k;
+          break;
+        end
+      end
+      if (stop_pos < 0) begin
+        fail($sformatf("ch %0d: unexpected %s at index %0d", ch, got.describe(), index_now));
+        return;
+      end
+      stop_made = model.chan[ch].records[stop_pos].made_at;
+      for (int k = 0; k < stop_pos; k++) begin
+        exp = model.chan[ch].records.pop_front();
+        if (!exp.optional && exp.made_at + stop_window() < stop_made) begin
+          fail($sformatf("ch %0d: missing %s before the stop", ch, exp.describe()));
+        end
+        stale_dropped++;
+      end
+    end
+
+    // Optional records the block did not write
+    while (model.chan[ch].records.size() > 1 && model.chan[ch].records[0].optional && compare(
+        model.chan[ch].records[0], got
+    ) != "") begin
+      void'(model.chan[ch].records.pop_front());
+      optional_skipped++;
+    end
+
+    // Records dropped whole by a full record FIFO
+    if (allow_drops) begin
+      foreach (model.chan[ch].records[k]) begin
+        if (compare(model.chan[ch].records[k], got) == "") begin
+          repeat (k) begin
+            exp = model.chan[ch].records.pop_front();
+            if (!exp.optional) dropped++;
+          end
+          break;
+        end
+      end
+    end
+
+    if (model.chan[ch].records.size() == 0) begin
+      fail($sformatf("ch %0d: unexpected %s at index %0d", ch, got.describe(), index_now));
+      return;
+    end
+    exp  = model.chan[ch].records.pop_front();
+    diff = compare(exp, got);
+    if (diff != "") begin
+      fail($sformatf(
+           "ch %0d at index %0d:%s differ, expected %s, seen %s",
+           ch,
+           index_now,
+           diff,
+           exp.describe(),
+           got.describe()
+           ));
+      return;
+    end
+    if (got.kind == KIND_TRACK) begin
+      track_matched++;
+      track_per_ch[ch]++;
+    end else begin
+      events_matched++;
+    end
+  endfunction
+
+  // Records left over once the block has drained
+  function void drained();
+    for (int ch = 0; ch < model.num_channels; ch++) begin
+      foreach (model.chan[ch].records[k]) begin
+        if (!model.chan[ch].records[k].optional) begin
+          fail($sformatf("ch %0d: missing %s", ch, model.chan[ch].records[k].describe()));
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Gain words
+  // ==========================================================================
+
+  // Level error of 1/64 dB per block, rounding of the gain word and of the integrator estimate
+  static function real gain_tolerance(int steps, glj_agc_block block);
+    real per_step;
+    per_step = 1.0 + real'(block.kp) / 256.0 + real'(block.ki) / 65536.0 * real'(steps);
+    return 2.0 + per_step * real'(steps);
+  endfunction
+
+  function real predict(int ch, int block_number, output real integrator, output bit care);
+    real gain;
+    glj_agc_block block;
+    gain = anchor_gain[ch];
+    integrator = anchor_integrator[ch];
+    care = 1;
+    for (int b = anchor_block[ch] + 1; b <= block_number; b++) begin
+      block = model.chan[ch].agc.blocks[b];
+      if (!block.attack && !block.level_care) care = 0;
+      gain = glj_model_agc::loop_step(gain, integrator, block);
+    end
+    return gain;
+  endfunction
+
+  function void gain(int ch, int gain_word, int unsigned word_index, int unsigned next_index);
+    glj_agc_block blocks[$];
+    int found;
+    int best;
+    real best_error;
+    real predicted;
+    real integrator;
+    real tolerance;
+    bit care;
+    int unsigned arrived;
+
+    blocks = model.chan[ch].agc.blocks;
+    if (next_block[ch] >= blocks.size()) begin
+      fail($sformatf(
+           "ch %0d: gain word %0d for index %0d with no block ended", ch, gain_word, word_index));
+      return;
+    end
+
+    // On time: the index names a block end
+    found = -1;
+    for (int b = next_block[ch]; b < blocks.size(); b++) begin
+      if (blocks[b].apply_index == word_index) found = b;
+    end
+
+    // Late: re-stamped to the head index plus the lead
+    if (found < 0) begin
+      best = -1;
+      best_error = 1.0e30;
+      for (int b = next_block[ch]; b < blocks.size(); b++) begin
+        arrived = (word_index - GAIN_LEAD - blocks[b].last_index) & (INDEX_FIELD - 1);
+        if (arrived < GAIN_LEAD || arrived > ((next_index - blocks[b].last_index) & (INDEX_FIELD - 1)))
+          continue;
+        predicted = predict(ch, b, integrator, care);
+        if (abs_real(predicted - real'(gain_word)) < best_error) begin
+          best_error = abs_real(predicted - real'(gain_word));
+          best = b;
+        end
+      end
+      if (best < 0) begin
+        fail($sformatf(
+             "ch %0d: gain word %0d with index %0d matches no block (next block %0d)",
+             ch,
+             gain_word,
+             word_index,
+             next_block[ch]
+             ));
+        return;
+      end
+      found = best;
+      late_count[ch]++;
+      gain_late++;
+    end
+
+    replaced_count[ch] += found - next_block[ch];
+    gain_replaced += found - next_block[ch];
+    predicted = predict(ch, found, integrator, care);
+    tolerance = gain_tolerance(found - anchor_block[ch], blocks[found]);
+    if (care && abs_real(predicted - real'(gain_word)) > worst_gain) begin
+      worst_gain = abs_real(predicted - real'(gain_word));
+    end
+    if (care && abs_real(predicted - real'(gain_word)) > tolerance) begin
+      fail($sformatf(
+           "ch %0d block %0d (last index %0d): gain expected %0.2f, seen %0d",
+           ch,
+           found,
+           blocks[found].last_index,
+           predicted,
+           gain_word
+           ));
+    end
+    // The integrator is taken from two consecutive words when it can be. With AGC_KI zero it
+    // stays zero, so every word shows the block's level error to within its rounding.
+    if (blocks[found].ki != 0 && found == anchor_block[ch] + 1 && anchor_block[ch] >= 0
+        && !blocks[found].attack
+        && gain_word > blocks[found].gain_min && gain_word < blocks[found].gain_max) begin
+      integrator = real'(gain_word) - anchor_gain[ch]
+          - real'(blocks[found].kp) * blocks[found].error / 256.0;
+    end
+    anchor_block[ch] = found;
+    anchor_gain[ch] = real'(gain_word);
+    anchor_integrator[ch] = integrator;
+    next_block[ch] = found + 1;
+    last_gain[ch] = gain_word;
+    gain_matched++;
+  endfunction
+
+  // The channelizer's apply index against the rule
+  function void applied(int ch, int unsigned word_index, int unsigned next_index,
+                        int unsigned apply);
+    apply_checked++;
+    if (apply != glj_model_agc::apply_index(word_index, next_index)) begin
+      fail($sformatf(
+           "ch %0d: word for %0d accepted at %0d applied at %0d", ch, word_index, next_index, apply
+           ));
+    end
+  endfunction
+endclass

@@ -1,0 +1,35 @@
+# ============================================================================
+# test.mk
+# Reference model self-test and top-level tests
+# ============================================================================
+
+TOP_TB_FILES := dv/top/files.f
+
+TESTS += model
+model_TOP := tb_model
+model_FILES := dv/model/files.f dv/model/tb_model.sv
+model_TIMEOUT := 300
+
+# Functional tests against the model, default build
+TOP_TESTS := one_channel all_channels same_channel period_wrap agc_run backpressure reset_mid
+
+define top_test
+TESTS += top_$(1)
+top_$(1)_TOP := tb_top
+top_$(1)_FILES := $$(TOP_TB_FILES)
+top_$(1)_ARGS := +test=$(1)
+top_$(1)_TIMEOUT := 900
+endef
+
+$(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(test))))
+
+# Open-loop build without acquisition
+TESTS += top_one_channel_open top_all_channels_open
+top_one_channel_open_TOP := tb_top
+top_one_channel_open_FILES := $(TOP_TB_FILES)
+top_one_channel_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
+top_one_channel_open_ARGS := +test=one_channel
+top_all_channels_open_TOP := tb_top
+top_all_channels_open_FILES := $(TOP_TB_FILES)
+top_all_channels_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
+top_all_channels_open_ARGS := +test=all_channels
