@@ -437,8 +437,9 @@ within the interval is not reported at its end value.
 
 A segment is good when |P_j| >= LOCK_THRESHOLD. The lock count starts at
 zero, increases by one on a good segment up to LOCK_MAX and decreases by one
-on any other segment down to zero. The FLL lock flag is set when the last
-FLL error magnitude is below FREQ_LOCK_THRESHOLD.
+on any other segment down to zero. The FLL lock flag is set when the
+magnitude of the last FLL error (the segment error in pull-in, the interval
+residual F in track) is below FREQ_LOCK_THRESHOLD.
 
 8. AGC and gain words
 =====================
@@ -465,6 +466,12 @@ of the block were at full scale (+32767 or -32768), the update is
 and g is saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]. g starts at zero when the
 AGC is enabled. The channelizer applies 10^(g/(64 · 20)) to the amplitude.
 
+The level is rounded half up to an integer 1/64 dB, and a block sum of zero
+is taken as one. J is kept to 2^-16 of the gain unit and saturated to 18
+integer bits. AGC_BLOCK_LOG2 outside 7 to 10 is clamped to that range. The
+enable is seen through the channel's samples: the first enabled sample clears
+g, J and the counters and starts the first block.
+
 8.2 Gain words
 --------------
 
@@ -474,8 +481,9 @@ replaces a pending word that has not been presented, and the replacement is
 counted. Presented words are held until accepted. When a pending word is
 presented and its index has already arrived (the channel's next sample index
 minus A, modulo 2^16, is below 2^15), A is re-stamped to the channel's next
-sample index plus 256 and the word is counted as late. Channels are served
-round robin.
+sample index plus 256 and the word is counted as late. The test is made when
+the word is chosen for presentation. Channels are served round robin. A word
+pending from an earlier run of the AGC is still sent after a restart.
 
 The channelizer accepts a word with index A when the channel's next sample
 index is n. Let D = (A - n) mod 2^16. If D <= 256 the gain applies from the
@@ -665,7 +673,7 @@ The channel bank is listed below.
    * - 0x18
      - CH_CODE
      - RW
-     - 0
+     - 0x00000800
      - DEGREE [4:0], CH_SPACING [13:8] (1/64 chip, reset 8)
    * - 0x1C
      - CH_PERIOD
@@ -696,7 +704,7 @@ The channel bank is listed below.
      - CH_SAMPLE_INDEX
      - RO
      - 0
-     - Current sample index
+     - Index of the channel's next sample (samples accepted since reset)
    * - 0x34
      - CH_AGC_GAIN
      - RO
@@ -804,7 +812,15 @@ whole, REC_DROPPED counts it and the record-dropped cause is raised.
    * - [63:48]
      - Segment number of the deciding segment
 
-Reserved bits are zero.
+Reserved bits are zero. Event records carry the generation of the run they
+report on: a lock-lost or stopped event carries the generation of the run
+that ended, not the new one. The segment field is zero for started, refused
+and stopped events. The interval that ends on the segment that takes the
+channel to lost produces no track record, because its result arrives after
+the lock decision and carries the old generation.
+
+The code phase has a resolution of 2^-16 chip, and rho is computed to at
+least 2^-10 chip.
 
 11. Acquisition
 ===============

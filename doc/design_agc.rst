@@ -1,0 +1,358 @@
+..
+   ==========================================================================
+   design_agc.rst
+   Block power, level loop and gain words
+   ==========================================================================
+
+###################################
+AGC unit
+###################################
+
+``glj_agc`` taps the head output, sums I^2 + Q^2 of every channel whose AGC
+is enabled over blocks of L = 2^AGC_BLOCK_LOG2 samples, turns each block into
+a level in 1/64 dB, runs the second-order loop of interface section 8.1 and
+sends the gain words of section 8.2 on ``m_axis_gain``. It runs on its own
+enable, whatever the tracking state of the channel.
+
+1. Operation
+============
+
+1.1 Enable and blocks
+---------------------
+
+A reset flop ``running`` per channel follows ``sb.agc_en`` of the channel's
+samples. The first sample that carries the enable while the channel is not
+running starts the first block and clears the power context, the loop state,
+the gain and both word counters. A sample without the enable stops the
+channel and drops its partial block. The enable is seen only through the
+channel's samples, so a disable and enable between two samples of the
+channel does not restart it.
+
+A block ends on the sample that brings the count to L. ``AGC_BLOCK_LOG2`` is
+used in the range 7 to 10, and a value outside it is taken as the nearest
+end of the range. Note that a change of ``AGC_BLOCK_LOG2`` while a channel
+runs ends a partial block that is already longer than the new L on its next
+sample.
+
+1.2 Power context
+-----------------
+
+The context of a channel is held in a ``glj_ram_1r1w`` of one 65-bit row per
+channel, listed in the following table. It stays in flops with
+``GLJ_MACROS`` (2,080 bits).
+
+.. list-table:: Channel context
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``sum``
+     - 43
+     - Sum of I^2 + Q^2 over the block so far
+   * - ``count``
+     - 10
+     - Samples in the block so far
+   * - ``sat``
+     - 12
+     - Components at +32767 or -32768 in the block so far
+
+The squares come from two 16 x 16 ``glj_mult`` and are added two clocks
+ahead of the update, so the recurrence is the forwarding multiplexer and a
+43-bit add. The context is read one clock ahead of the update and written
+back one clock after it, and a same-channel sample at distance 1 or 2 takes
+its context from the write-back register or the one behind it. A block end
+writes an empty context.
+
+1.3 Level
+---------
+
+A block end or a run start enters the block-end pipeline, at most one per
+clock. The level of a block is
+
+   lev = round(640 log10(P_B)) = round(640 log10(2) (log2(sum) - AGC_BLOCK_LOG2)),
+
+rounded half up. A sum of zero is taken as one, so an empty block reads as
+the lowest level (-1349 to -1927 by block length). The leading one of the
+sum gives the integer part of log2(sum). The six bits below it address a
+64-entry table of log2(1 + k/64) in units of 2^-16, and the next ten bits
+interpolate linearly between two entries with an 11 x 10 ``glj_mult``. The
+table module ``glj_agc_log2_table`` is written by ``scripts/gen_log2.py``.
+The log2 value is scaled by 640 log10(2) held as 197,283 / 2^10 in a
+24 x 19 ``glj_mult``.
+
+Over the whole input range the level differs from 640 log10(P_B) by at most
+0.512 (1/64 dB), of which 0.5 is the rounding. The table, its interpolation
+and the scale add at most 0.012. About 0.35 % of blocks therefore round to
+the neighbour of the exactly rounded level, which only happens within 0.012
+of a rounding boundary.
+
+1.4 Loop
+--------
+
+With e = AGC_SETPOINT - lev, a block whose saturated-component count is
+above ``AGC_SAT_LIMIT`` sets g = g - AGC_ATTACK_STEP and leaves J unchanged.
+Any other block updates
+
+   J = J + ((AGC_KI e) >>> 16),
+   g = g + ((AGC_KP e) >>> 8) + J,
+
+where >>> is the arithmetic shift (rounding towards minus infinity). J is
+saturated to 18 bits (-131,072 to 131,071) so that a loop held at a gain
+limit cannot wrap it. The new g is saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]
+and is reported on ``o_gain``.
+
+The loop state (g, J) is a flop table written only by the last stage of the
+block-end pipeline. Block ends of one channel are at least 128 samples apart,
+so the read of the state two clocks earlier never misses a write, and
+same-channel samples in flight cannot write back stale state. The clear of a
+run start travels the same pipeline, so it never overtakes a block end of the
+run before it. ``o_sat_event`` pulses for one clock on every fast-attack
+block.
+
+1.5 Gain words
+--------------
+
+Every block end forms the word (g, A) with A = (n + 256) mod 2^16, n being
+the index of the block's last sample. Each channel has one pending word in
+flops. A new word replaces a pending word that has not been presented and
+counts it in ``o_replaced_count``. A word arriving on the clock on which its
+channel's pending word is loaded for presentation becomes the next pending
+word and is not counted.
+
+The arbiter chooses the first pending channel after the one served last. The
+choice is registered, and the chosen channel's pending word is loaded into
+the output register on a later clock on which the output is empty or
+accepted. On that load the word is late when (i_index[ch] - A) mod 2^16 is
+below 2^15, with ``i_index`` the channel's next sample index. A late word is
+re-stamped to A = i_index[ch] + 256, counted in ``o_late_count``, and
+``o_late_event`` pulses on the clock on which the word is first presented.
+The output register is held until TREADY, so TDATA and TUSER never change
+while TVALID is high. TVALID is masked by the reset, so no word is offered on
+any clock of a reset.
+
+The word counters saturate at 65,535 and are cleared when the channel's AGC
+starts. A pending word of an earlier run is still sent after a restart.
+``o_gain_taken`` reports every accepted word (channel and apply index) one
+clock after its handshake, for the gain-change flag of the acquisition
+capture.
+
+1.6 Pipeline
+------------
+
+The stages are listed in the following table, counted from the clock on which
+a block's last sample is at ``i_head``.
+
+.. list-table:: Stages of glj_agc
+   :header-rows: 1
+
+   * - Clock
+     - Work
+   * - 0
+     - Enable decision, square operands, full-scale components
+   * - 1
+     - Square products
+   * - 2
+     - I^2 + Q^2, context read, forwarding selects
+   * - 3
+     - Forwarding multiplexer, context update, block-end decision
+   * - 4
+     - Write-back, block-end event, leading one and normalization
+   * - 5 to 8
+     - Table, interpolation product, log2 value, scale product
+   * - 9
+     - Level rounding
+   * - 10
+     - Error, KP and KI operands
+   * - 11
+     - KP and KI products
+   * - 12
+     - Loop state read, integrator, proportional and attack sums
+   * - 13
+     - Gain sum and saturation, loop state write, word to the pending slot
+   * - 14
+     - Word pending, ``o_gain`` updated, ``o_sat_event``
+   * - 15
+     - Earliest load into the output register
+   * - 16
+     - Earliest TVALID of the word
+
+1.7 Log-of-mean bias
+--------------------
+
+The level is the logarithm of a mean, so on noise-like input its expectation
+lies below the level of the true power, and the loop holds the mean power
+slightly above the setpoint. For complex Gaussian samples with N independent
+samples in the block the bias is 10 (psi(N) - ln N) / ln 10 dB. The
+channelizer's noise at two samples per chip (root-raised cosine, roll-off
+0.22) has about 0.53 L independent samples in a block of L. The bias for
+each block length is listed in the following table.
+
+.. list-table:: Log-of-mean bias of the block level on noise
+   :header-rows: 1
+
+   * - L
+     - Bias, white samples (dB)
+     - Independent samples, filtered noise
+     - Bias, filtered noise (dB)
+   * - 128
+     - -0.017
+     - 68
+     - -0.032
+   * - 256
+     - -0.008
+     - 136
+     - -0.016
+   * - 512
+     - -0.004
+     - 271
+     - -0.008
+   * - 1024
+     - -0.002
+     - 542
+     - -0.004
+
+A pilot well above the noise lowers the bias further, because its power does
+not fluctuate.
+
+1.8 Loop settling
+-----------------
+
+A word applies 256 samples after its block ends, so the block that follows a
+gain change is measured partly at the old gain. With AGC_KP = 256 (full
+correction per block) the loop therefore overshoots, and with short blocks
+it oscillates. The settling after a 30 dB step, measured in ``agc_loop`` to
+within 16 (0.25 dB) of the setpoint on a constant-envelope channel through
+the channelizer rule, is listed in the following table as the largest value
+over the channels of the seed-1 run. An upward step first clips at full
+scale, so the fast attack acts before the loop.
+
+.. list-table:: Measured settling after a 30 dB step (samples)
+   :header-rows: 1
+
+   * - AGC_BLOCK_LOG2
+     - AGC_KP
+     - AGC_KI
+     - Step down
+     - Step up
+   * - 8
+     - 96
+     - 0
+     - 2,525
+     - 3,538
+   * - 9
+     - 128
+     - 0
+     - 3,706
+     - 6,015
+   * - 10 (reset value)
+     - 256 (reset value)
+     - 0
+     - 4,471
+     - 10,598
+
+The 500 us target of 3,840 samples at 7.68 Msps is met with
+AGC_BLOCK_LOG2 = 8 and AGC_KP = 96, and not with the reset values.
+
+1.9 Implementation
+------------------
+
+Synthesized on its own at the slow corner, ``glj_agc`` is 47,500 cells after
+floorplan with a worst setup slack of 1,063 ps at 2,604 ps. The pending words
+and counters account for 14,300 cells and the context RAM, which is in flops,
+for 11,600.
+
+2. Ports
+========
+
+The ports are listed in the following table.
+
+.. list-table:: Ports of glj_agc
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - Clock and synchronous reset
+   * - ``i_head``
+     - in
+     - ``glj_head_t``
+     - Head output, ``sb.agc_en``, ``sb.index`` and the sample are used
+   * - ``i_agc_cfg``
+     - in
+     - ``glj_agc_cfg_t``
+     - AGC registers
+   * - ``i_index``
+     - in
+     - 32 x ``NUM_CHANNELS``
+     - Next sample index of each channel, for the late test
+   * - ``m_axis_gain_tvalid``, ``m_axis_gain_tready``
+     - out, in
+     - 1
+     - Gain stream handshake
+   * - ``m_axis_gain_tdata``
+     - out
+     - 32
+     - Gain [15:0], apply index [31:16]
+   * - ``m_axis_gain_tuser``
+     - out
+     - 5
+     - Channel
+   * - ``o_gain``
+     - out
+     - 16 x ``NUM_CHANNELS``
+     - Current g of each channel
+   * - ``o_late_count``, ``o_replaced_count``
+     - out
+     - 16 x ``NUM_CHANNELS``
+     - Word counters, saturating
+   * - ``o_late_event``
+     - out
+     - 1
+     - One-clock pulse with the first TVALID clock of a late word
+   * - ``o_sat_event``
+     - out
+     - 1
+     - One-clock pulse for a fast-attack block
+   * - ``o_gain_taken``
+     - out
+     - ``glj_gain_taken_t``
+     - Accepted word, one clock after the handshake
+
+3. Verification
+===============
+
+The unit tests are listed in the following table. All run in ``make test``.
+The word tests compare every word bit for bit with a model written from
+interface section 8 in double precision. A block whose exact level lies
+within 0.05 of a rounding boundary has its last sample nudged by the
+testbench before it is sent, so one rounded level is expected.
+
+.. list-table:: Unit tests of glj_agc
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``agc_level``
+     - ``glj_agc_level`` alone: zero, every power of two and its neighbours,
+       200,000 log-uniform sums and one octave in 65,536 steps, every block
+       length, against 640 log10(P_B) within 0.52
+   * - ``agc_random``
+     - Random channel mix, levels, block lengths (out-of-range values too),
+       gains, limits, saturation, enable toggles, backpressure and reset in
+       mid-traffic. Words, round-robin order, late re-stamps, events,
+       counters, ``o_gain`` and ``o_gain_taken``
+   * - ``agc_backpressure``
+     - Random and long (up to 12,000 clocks) TREADY low, with replaced and
+       late counts against the model and the AXI stability assertion
+   * - ``agc_loop``
+     - Closed loop through the channelizer rule with 30 dB steps up and down,
+       settling of section 1.8
+   * - ``agc_same_channel``
+     - Long runs of one channel through 40 to 80 block ends each, with TREADY
+       raised exactly when a new word arrives or when the index reaches the
+       word's apply index

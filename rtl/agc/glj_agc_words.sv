@@ -1,0 +1,227 @@
+// ============================================================================
+// glj_agc_words.sv
+// Pending gain words, round robin and gain stream
+// ============================================================================
+
+module glj_agc_words
+  import glj_pkg::*;
+#(
+    parameter int NUM_CHANNELS = MAX_CHANNELS,
+    localparam int ADDR_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_word_valid,
+    input  logic                           i_clear,
+    input  logic        [      ADDR_W-1:0] i_ch,
+    input  logic signed [      GAIN_W-1:0] i_gain,
+    input  logic        [GAIN_INDEX_W-1:0] i_apply_index,
+    input  logic        [     INDEX_W-1:0] i_index           [NUM_CHANNELS],
+    output logic                           m_axis_gain_tvalid,
+    input  logic                           m_axis_gain_tready,
+    output logic        [            31:0] m_axis_gain_tdata,
+    output logic        [        CH_W-1:0] m_axis_gain_tuser,
+    output logic        [     COUNT_W-1:0] o_late_count      [NUM_CHANNELS],
+    output logic        [     COUNT_W-1:0] o_replaced_count  [NUM_CHANNELS],
+    output logic                           o_late_event
+);
+
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  localparam logic [GAIN_INDEX_W-1:0] LEAD = GAIN_INDEX_W'(GAIN_LEAD);
+
+  typedef struct packed {
+    logic [GAIN_INDEX_W-1:0]  apply_index;
+    logic signed [GAIN_W-1:0] gain;
+  } gain_word_t;
+
+  // ==========================================================================
+  // Pending words
+  // ==========================================================================
+
+  logic       [NUM_CHANNELS-1:0] pending_r;
+  gain_word_t                    pending_word_r[NUM_CHANNELS];
+
+  logic                          load;
+  logic       [      ADDR_W-1:0] select_ch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      if (load) begin
+        pending_r[select_ch_r] <= 1'b0;
+      end
+      if (i_word_valid) begin
+        pending_r[i_ch] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_word_valid) begin
+      pending_word_r[i_ch] <= '{apply_index: i_apply_index, gain: i_gain};
+    end
+  end
+
+  // ==========================================================================
+  // Round robin
+  // ==========================================================================
+
+  // First pending channel after the last one served, wrapping
+  function automatic logic [ADDR_W:0] next_pending(logic [NUM_CHANNELS-1:0] requests,
+                                                   logic [ADDR_W-1:0] last);
+    logic [ADDR_W:0] choice;
+    logic            found_after;
+    choice = '0;
+    found_after = 1'b0;
+    for (int ch = NUM_CHANNELS - 1; ch >= 0; ch--) begin
+      if (requests[ch]) begin
+        if (ch > int'(last)) begin
+          choice = {1'b1, ADDR_W'(ch)};
+          found_after = 1'b1;
+        end else if (!found_after) begin
+          choice = {1'b1, ADDR_W'(ch)};
+        end
+      end
+    end
+    return choice;
+  endfunction
+
+  logic              select_valid_r;
+  logic [ADDR_W-1:0] last_served_r;
+  logic [  ADDR_W:0] choice;
+
+  assign choice = next_pending(pending_r, last_served_r);
+
+  // The choice is registered one clock before the load to keep the arbiter
+  // out of the lateness path. A chosen channel stays pending until loaded.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      select_valid_r <= 1'b0;
+      select_ch_r    <= '0;
+      last_served_r  <= '0;
+    end else begin
+      if (load) begin
+        select_valid_r <= 1'b0;
+        last_served_r  <= select_ch_r;
+      end else if (!select_valid_r && choice[ADDR_W]) begin
+        select_valid_r <= 1'b1;
+        select_ch_r    <= choice[ADDR_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Presentation and re-stamp
+  // ==========================================================================
+
+  logic                          out_valid_r;
+  gain_word_t                    out_word_r;
+  logic       [      ADDR_W-1:0] out_ch_r;
+  logic                          late_event_r;
+
+  gain_word_t                    load_word;
+  logic       [GAIN_INDEX_W-1:0] next_index;
+  logic       [GAIN_INDEX_W-1:0] index_ahead;
+  logic                          late;
+
+  assign load = select_valid_r && (!out_valid_r || m_axis_gain_tready);
+  assign load_word = pending_word_r[select_ch_r];
+  assign next_index = GAIN_INDEX_W'(i_index[select_ch_r]);
+  assign index_ahead = next_index - load_word.apply_index;
+  assign late = !index_ahead[GAIN_INDEX_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r  <= 1'b0;
+      late_event_r <= 1'b0;
+    end else begin
+      late_event_r <= load && late;
+      if (load) begin
+        out_valid_r <= 1'b1;
+      end else if (m_axis_gain_tready) begin
+        out_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      out_ch_r <= select_ch_r;
+      out_word_r.gain <= load_word.gain;
+      out_word_r.apply_index <= late ? next_index + LEAD : load_word.apply_index;
+    end
+  end
+
+  // TVALID is also masked by the reset so no word is offered on the first
+  // clock of a reset.
+  assign m_axis_gain_tvalid = out_valid_r && i_rst_n;
+  assign m_axis_gain_tdata  = out_word_r;
+  assign m_axis_gain_tuser  = CH_W'(out_ch_r);
+  assign o_late_event       = late_event_r;
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  logic [COUNT_W-1:0] late_count_r    [NUM_CHANNELS];
+  logic [COUNT_W-1:0] replaced_count_r[NUM_CHANNELS];
+  logic               replace;
+
+  // A word chosen for loading on this clock is presented, not replaced
+  assign replace = i_word_valid && pending_r[i_ch] && !(load && (select_ch_r == i_ch));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        late_count_r[ch]     <= '0;
+        replaced_count_r[ch] <= '0;
+      end
+    end else begin
+      if (load && late && (late_count_r[select_ch_r] != COUNT_MAX)) begin
+        late_count_r[select_ch_r] <= late_count_r[select_ch_r] + 1'b1;
+      end
+      if (replace && (replaced_count_r[i_ch] != COUNT_MAX)) begin
+        replaced_count_r[i_ch] <= replaced_count_r[i_ch] + 1'b1;
+      end
+      if (i_clear) begin
+        late_count_r[i_ch]     <= '0;
+        replaced_count_r[i_ch] <= '0;
+      end
+    end
+  end
+
+  assign o_late_count     = late_count_r;
+  assign o_replaced_count = replaced_count_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_event_channel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_word_valid || i_clear) |-> (32'(i_ch) < NUM_CHANNELS));
+
+  a_word_or_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_word_valid && i_clear));
+
+  a_selected_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      select_valid_r |-> pending_r[select_ch_r]);
+
+  a_tvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (m_axis_gain_tvalid && !m_axis_gain_tready) |=> m_axis_gain_tvalid);
+
+  a_tdata_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (m_axis_gain_tvalid && !m_axis_gain_tready) |=>
+      ($stable(
+      m_axis_gain_tdata
+  ) && $stable(
+      m_axis_gain_tuser
+  )));
+`endif
+
+endmodule
