@@ -252,7 +252,8 @@ module glj_pngen
 
   // The write address is the sample's own channel by construction
   a_write_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_write_r == $past(in_write, 2))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ($past(i_rst_n) && $past(i_rst_n, 2)) |-> (s2_write_r == $past(in_write, 2)))
   else $error("context write out of step with its sample");
 `endif
 

@@ -350,12 +350,26 @@ module glj_track
 
 `ifndef SYNTHESIS
   logic in_write;
+  logic [$clog2(TRACK_LATENCY+1)-1:0] settle_r;
+  logic settled;
 
   assign in_write = i_nco.valid && (i_nco.sb.start || in_chip);
 
+  // The $past checks look back TRACK_LATENCY clocks, so they wait that long
+  // after a reset, which may be shorter than the pipeline.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (!settled) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
+
+  assign settled = (settle_r == TRACK_LATENCY);
+
   // The write address is the sample's own channel by construction
   a_write_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_write_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) settled |-> s4_write_r == $past(
       in_write, TRACK_LATENCY
   ))
   else $error("context write out of step with its chip or start");
@@ -376,7 +390,7 @@ module glj_track
   else $error("chip on an inactive, starting or acquiring channel %0d", i_nco.sb.ch);
 
   a_result_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seg_valid == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) settled |-> o_seg_valid == $past(
       i_nco.valid && in_chip && i_nco.chip.seg_last, TRACK_LATENCY
   ))
   else $error("segment result out of step with its last chip");
