@@ -365,7 +365,7 @@ module glj_track
     end
   end
 
-  assign settled = (settle_r == TRACK_LATENCY);
+  assign settled = (settle_r == ($clog2(TRACK_LATENCY + 1))'(TRACK_LATENCY));
 
   // The write address is the sample's own channel by construction
   a_write_once :
