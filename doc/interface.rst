@@ -385,7 +385,12 @@ zero at start. From segment j
    r = I + DLL_KP · D_j · 2^-21
 
 and r takes effect from the first chip of segment j + 2. The rate is held at
-zero in acquire and is saturated to ±2^-3 sample per chip.
+zero in acquire and is saturated to ±2^-3 sample per chip, and I is clamped
+to the same range. In fixed point, with D in units of 2^-15 and I and r in
+units of 2^-24 sample per chip, the increments are floor(DLL_KI · D / 2^20)
+and floor(DLL_KP · D / 2^12). A new run restarts I at zero: the first
+discriminator of a new generation, or a segment 0 that does not follow the
+same run's segment 65,535.
 
 7.4 FLL
 -------
@@ -404,7 +409,9 @@ takes effect from segment j + 2. In track the error of interval k is the
 regression residual err_k = F_k (section 7.5) in NCO units and the same
 update with FLL_KP_TRACK and FLL_KI_TRACK takes effect from interval k + 2.
 The correction is saturated to ±2^31. With FLL_EN = 0 the correction stays
-zero.
+zero. At sample level, the sample that evaluates the last chip of unit k + 1
+still advances the NCO with the old correction, and the new correction
+advances it from the channel's next sample.
 
 7.5 Interval measurement
 ------------------------
@@ -612,12 +619,12 @@ global registers are listed below.
    * - 0x058
      - AGC_CFG
      - RW
-     - 0x0000000A
+     - 0x00000008
      - AGC_BLOCK_LOG2 [3:0] (7 to 10)
    * - 0x05C
      - AGC_GAINS
      - RW
-     - 0x00000100
+     - 0x00000060
      - AGC_KP [15:0], AGC_KI [31:16]
    * - 0x060
      - AGC_SAT

@@ -1,0 +1,458 @@
+..
+   ==========================================================================
+   design_interp.rst
+   Design of glj_interp and glj_dll
+   ==========================================================================
+
+#############################
+glj_interp design
+#############################
+
+glj_interp is the first stateful stage of the sample pipeline. For every
+accepted sample of a tracking channel it advances the channel's chip timing,
+decides whether the sample evaluates a chip, and if so interpolates the early,
+prompt and late values of that chip from the channel's last twelve input
+samples. It counts chips, segments and track intervals, and it applies the
+DLL, FLL and mode updates from the loop tables at segment ends. The DLL
+filter, glj_dll, sits inside the unit and writes the DLL table.
+
+Samples of an idle, stopped or acquiring channel pass through with their
+sideband and produce no chip. One output leaves for every input, exactly
+``INTERP_LATENCY`` clocks later, so ``o_interp.valid`` follows
+``i_head.valid``.
+
+1. Interface
+============
+
+1.1 Parameters
+--------------
+
+The parameters and the fixed latency are listed below.
+
+.. list-table:: Parameters of glj_interp
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``NUM_CHANNELS``
+     - 32
+     - Channels, 1 to 32
+   * - ``FLL_EN``
+     - 1
+     - 0 removes the FLL table, holds the correction at zero and never
+       expects an FLL entry
+   * - ``INTERP_LATENCY``
+     - 17
+     - Local parameter, clocks from ``i_head`` to ``o_interp``
+
+1.2 Ports
+---------
+
+The ports of glj_interp are listed below. Types are those of glj_pkg.
+
+.. list-table:: Ports of glj_interp
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - Clock and synchronous active-low reset
+   * - ``i_head``
+     - in
+     - glj_head_t
+     - Samples with the head's sideband
+   * - ``i_cfg_wr``
+     - in
+     - glj_cfg_wr_t
+     - Configuration broadcast, CFG_START_OFFSET and CFG_SPACING are kept
+   * - ``i_loop_cfg``
+     - in
+     - glj_loop_cfg_t
+     - INTERVAL_N, DLL_KP and DLL_KI are used
+   * - ``i_disc``
+     - in
+     - glj_disc_t
+     - DLL discriminator per segment, at most one per clock
+   * - ``i_fll_wr``
+     - in
+     - glj_table_wr_t
+     - FLL table write
+   * - ``i_mode_wr``
+     - in
+     - glj_table_wr_t
+     - Mode table write
+   * - ``o_interp``
+     - out
+     - glj_interp_out_t
+     - Sample, sideband, FLL correction and chip
+   * - ``o_table_error``
+     - out
+     - logic
+     - Pulse with the output of a sample on which an expected DLL or FLL
+       entry was missing
+
+glj_dll has the ports ``i_clk``, ``i_rst_n``, ``i_dll_kp``, ``i_dll_ki``
+(16 bits each), ``i_disc`` and ``o_dll_wr`` (glj_table_wr_t).
+
+2. Pipeline
+===========
+
+The stages are listed below, counted from the clock on which a sample is at
+``i_head``.
+
+.. list-table:: Stages
+   :header-rows: 1
+
+   * - Clock
+     - Stage
+     - Work
+   * - 0
+     - Lookup
+     - Context RAM read, table and configuration reads, tag checks,
+       forwarding selects
+   * - 1
+     - Update
+     - Chip decision, timing recurrence, counters, table application
+   * - 2
+     - Grid
+     - Half-band pair sums and evaluation points
+   * - 3
+     - Grid
+     - Half-band tap products by shift and add
+   * - 4
+     - Grid
+     - Half-band tap sums and rounding
+   * - 5 to 16
+     - Farrow
+     - Window select, coefficients, three multiply-add steps, rounding
+   * - 17
+     - Output
+     - ``o_interp`` and ``o_table_error``
+
+2.1 Context read-modify-write
+-----------------------------
+
+The context of a channel is held in ``glj_ram_1r1w`` (32 x 535 bits). The read
+is issued at the lookup stage and the updated context is registered at the end
+of the update stage, then written on the next clock. A sample of the same
+channel at distance 1 takes the context from the update register and one at
+distance 2 from the register behind it, because the RAM returns the old word
+for a read issued on the clock of the write. Only tracking samples (active and
+not acquiring) read or write the context, so the forwarding selects consider
+only those.
+
+The context fields are listed below.
+
+.. list-table:: Channel context
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - ``hist``
+     - 352
+     - x[n-11] to x[n-1]
+   * - ``delta``
+     - 28
+     - t_c - n for the next chip, 24 fraction bits, in [-6, 2)
+   * - ``rate``
+     - 24
+     - DLL rate in force, 2^-24 sample per chip
+   * - ``fll_corr``
+     - 32
+     - FLL correction in force, NCO units
+   * - ``loop_mode``
+     - 1
+     - Pull-in or track
+   * - ``chip_count``
+     - 8
+     - Chip within the segment
+   * - ``seg_unit``, ``interval_unit``
+     - 16 each
+     - Segments since the start, intervals since track entry
+   * - ``seg_in_interval``
+     - 8
+     - Segment within the interval
+   * - ``seg_time``
+     - 48
+     - Middle-chip time of the segment, index and 16 fraction bits
+   * - ``seg_seen``, ``interval_seen``
+     - 1 each
+     - A segment of the run, or an interval of the track run, has ended
+
+The start sample needs no context. It writes a fresh one with the history
+cleared except for its own sample, delta equal to CFG_START_OFFSET minus one
+sample (the start sample itself never evaluates a chip), rate, correction and
+counters zero and the mode pull-in.
+
+3. Chip timing
+==============
+
+With delta = t_c - n, sample n evaluates a chip when the integer part of delta
+is -6, which is n = floor(t_c) + 6. The next delta is then
+delta + 1 + r, and otherwise delta - 1. Because the DLL holds
+\|r\| <= 2^-3 sample per chip, 2 + r is at least one sample and at most one chip
+falls on a sample.
+
+This is the only single-clock recurrence. Its path is the three-way forwarding
+multiplexer, a 4-bit compare for the chip decision, the segment-end table
+match (an 8-bit and a 16-bit compare), a rate multiplexer and one 28-bit adder.
+The addend 1 + r is wired rather than added: with \|r\| < 1/2 sample, bit 24 of
+r + 2^24 is the inverted sign of r and the lower bits are r itself.
+
+The table entry that takes effect at a segment end changes the rate used for
+the step from the segment's last chip, so the first chip of the next segment
+already lies at t_c + 2 + r with the new rate.
+
+4. Interpolation
+================
+
+4.1 Method
+----------
+
+The window x[n-11..n] leaves the update stage. Five half-band samples
+u[2j+1], j = n-8 to n-4, are formed with the coefficients of the interface
+specification (section 6.1), and together with x[n-7..n-4] they make the grid
+u[2n-15..2n-7] at four samples per chip. Each of E, P and L is a cubic Lagrange
+evaluation in the centre interval of its own four grid samples. The prompt
+window starts at one of two grid positions and the early and late windows at
+one of four, chosen by the integer part of the point's grid position.
+
+The architecture specification evaluates one cubic at two samples per chip.
+That cubic biases the early-late balance by about 0.03 chip with the 0.22
+roll-off pulse, about twice the 1/64-chip code-phase budget. Upsampling by two
+first reduces the bias to about 0.0015 chip at most at the default spacing
+(section 8), so the upsampler was added ahead of the cubic.
+
+4.2 Fixed point
+---------------
+
+The half-band products are shift-add trees over the canonical signed digits
+of the four coefficients, 21 nonzero digits in all, so the upsampler needs no
+multiplier. Every other multiply is a ``glj_mult`` with two stages. The widths
+of the datapath are listed below.
+
+.. list-table:: Datapath widths
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Note
+   * - Grid sample u
+     - 19 bits, 2 fraction bits
+     - Half-band sum rounded, \|u\| <= 51154
+   * - Position mu
+     - 16 fraction bits
+     - Truncated from 24 bits, error below 2^-17 sample
+   * - 6 c3, 6 c2, 6 c1
+     - 23 bits, 2 fraction bits
+     - Shift-add from the four grid samples
+   * - Horner terms
+     - 24 bits, 2 fraction bits
+     - Products 23 x 17 and 24 x 17, truncated
+   * - mu / 6
+     - 18 bits, 20 fraction bits
+     - 16 x 18 product with the rounded constant 2^20/6, rounded
+   * - E, P, L
+     - 18 bits, integer
+     - Last product 24 x 19, rounded half up, clamped
+
+The last Horner step multiplies by mu/6 instead of dividing the coefficients
+by six, so the only inexact constant is 2^20/6. The largest difference from a
+double-precision evaluation seen in the tests is 1.3 LSB, with full-scale
+input. Because \|v\| <= 1.25 x 51154 < 2^16, the 18-bit clamp
+cannot act for 16-bit input and ``chip.sat`` stays low. The clamp is kept so a
+wider input would be flagged rather than wrapped. The flag is per chip and glj_track
+collects it over the segment, so the context keeps none.
+
+5. Segments, intervals and outputs
+==================================
+
+Chips are counted from the first chip of the run. Chip 0 of a segment sets
+``seg_first``, chip 128 ``seg_mid`` and chip 255 ``seg_last``. On the middle
+chip the time sb.index + delta, with delta truncated to 16 fraction bits, is
+latched, and it is output as ``seg_time`` on the last chip. In track,
+``seg_in_interval`` runs from 0 to INTERVAL_N - 1 and ``interval_last`` is set
+on every chip of an interval's last segment. In pull-in both are zero.
+
+The output fields are listed below.
+
+.. list-table:: Output fields
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``valid``, ``sb``, ``sample``
+     - As received
+   * - ``fll_corr``
+     - Correction in force for the sample, zero for the start sample and for
+       samples that are not tracking
+   * - ``chip.valid``
+     - The sample evaluates a chip
+   * - ``chip.loop_mode``, ``seg_unit``, ``interval_unit``, ``seg_in_interval``
+     - Of the segment the chip belongs to
+   * - ``chip.seg_time``
+     - Valid on ``seg_last``
+   * - ``chip.early``, ``prompt``, ``late``
+     - E, P and L in input LSB
+   * - ``chip.sat``
+     - One of the six values was clamped
+
+Note that the sample which applies an FLL entry still carries the old
+correction in ``fll_corr``. The new correction is carried from the next
+sample of the channel on.
+
+6. Loop tables
+==============
+
+6.1 Application
+---------------
+
+Each table holds one entry per channel in flops with a valid bit that is
+cleared in reset. A write replaces the channel's entry. The entry is read at the
+lookup stage, where its generation and kind are compared with the sample's, and
+the unit index is compared in the update stage. The rules applied on the sample
+that evaluates the last chip of segment s are listed below, where k = s - 1
+and i is the interval index of the ending interval.
+
+.. list-table:: Table application at a segment end
+   :header-rows: 1
+
+   * - Table
+     - Condition
+     - Entry looked for
+     - Effect from the next chip
+   * - DLL
+     - s >= 1
+     - (gen, segment, k), expected
+     - Rate
+   * - Mode
+     - s >= 1
+     - (gen, segment, k), optional
+     - Loop mode, a change to track starts interval 0
+   * - FLL
+     - Pull-in and s >= 1
+     - (gen, segment, k), expected
+     - Correction
+   * - FLL
+     - Track, last segment of interval i >= 1
+     - (gen, interval, i - 1), expected
+     - Correction
+
+The FLL entry of the segment that follows a track decision is never looked
+for, because the segment after it already runs in track and the first interval
+of a track run has no predecessor. An expected entry that is absent leaves the
+previous value in force, pulses ``o_table_error`` with the sample's output and
+fails the assertion ``a_dll_entry_present`` or ``a_fll_entry_present``. With
+``FLL_EN = 0`` no FLL entry is expected.
+
+The unit counts wrap at 2^16 and the matches compare modulo 2^16. Whether a
+segment or an interval has ended before is kept in ``seg_seen`` and
+``interval_seen``, so the checks stay right after the wrap.
+
+6.2 DLL filter
+--------------
+
+glj_dll implements the interface specification (section 7.3) in
+2^-24 sample per chip with D in Q1.15:
+
+   I = sat(I + (DLL_KI x D) >>> 20)
+
+   r = sat(I + (DLL_KP x D) >>> 12)
+
+where sat clamps to +-2^21 (+-2^-3 sample per chip) and >>> is an arithmetic
+shift. The integrator is clamped to the same range as the rate to avoid
+windup. It restarts at zero on the first discriminator of a generation, and on
+a segment 0 unless that segment follows the channel's own segment 65535. The
+table write {gen, segment, seg_unit, r} leaves four clocks after the
+discriminator. The integrators and their tags are flops, and a tag valid bit
+per channel is cleared in reset.
+
+7. Implementation
+=================
+
+The unit was synthesized alone with the project's OpenROAD settings (32
+channels, context in register-file macros) and timed after floorplan, before
+placement, at the slow corner. The results are listed below.
+
+.. list-table:: Synthesis of glj_interp
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Cells
+     - About 160,000, of which 57,000 in the 18 Farrow multipliers and
+       32,000 in the half-band
+   * - Context RAM
+     - 12 fakeregfile_32x46 tiles
+   * - Worst setup slack
+     - +0.94 ns, on an input path with 30 % input delay
+   * - Worst register-to-register slack
+     - +1.22 ns, in a 23 x 17 Farrow multiplier
+
+8. Verification
+===============
+
+The testbench drives glj_interp as the head, glj_freq and glj_ctrl would, and
+checks every output against a double-precision model written from the
+interface specification (sections 6.1 and 6.2) and the rules of section 6.
+E, P and L must agree within 1 LSB plus the effect of the 16-bit position and
+the mu/6 rounding on that chip. Timing, flags, units, ``seg_time``,
+``fll_corr``, the error pulse and every DLL table write must match exactly.
+Every context write is checked against the sample that caused it. The tests
+are listed below.
+
+.. list-table:: Tests (``make test-<name>``)
+   :header-rows: 1
+
+   * - Test
+     - Content
+     - Result
+   * - interp_random
+     - 32 channels in random order with runs, starts, stops, acquire runs,
+       a channel across the index wrap, a reset under traffic, random and
+       constant rates through glj_dll
+     - Pass
+   * - interp_runs
+     - Same-channel distances 1, 2 and 3, each seen over 1000 times
+     - Pass
+   * - interp_tables
+     - Missing DLL and FLL entries, entries of a stale generation and of a
+       wrong unit
+     - Pass
+   * - interp_track
+     - Track entry and interval counting with INTERVAL_N from 1 to 4
+     - Pass
+   * - interp_bias
+     - Early-late bias at spacing 8/64, 16/64 and 32/64, limit 0.002 chip
+     - Pass, worst 0.0013 chip
+   * - interp_bias_narrow
+     - The same at spacing 2/64 and 4/64
+     - Fail, up to 0.004 chip at 4/64
+   * - interp_nofll
+     - ``FLL_EN = 0``, random traffic
+     - Pass
+   * - interp_macros
+     - Context in register-file macros, same-channel runs
+     - Pass
+   * - interp_small
+     - ``NUM_CHANNELS = 3``, track
+     - Pass
+
+The bias tests run four channels on a noise-free pilot of 256 random QPSK
+chips repeated every segment and shaped by a root-raised-cosine pulse of
+roll-off 0.22, each with a different fractional delay. The DLL is closed
+through the testbench's discriminator, and the bias is the mean error of the
+middle-chip time over segments 30 to 43. The periodic code makes the
+interference of neighbouring chips symmetric in E and L, so the measured bias
+is that of the interpolation alone.
+
+At narrow spacing the half-band and cubic errors are a larger fraction of the
+small early-late slope. The bias then exceeds 0.002 chip for some delays,
+which is a property of the interpolation of the interface specification
+rather than of its implementation. The default spacing is 8/64.
