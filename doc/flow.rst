@@ -1,0 +1,232 @@
+..
+   ==========================================================================
+   flow.rst
+   Build flow, common cells and RAM macro mapping
+   ==========================================================================
+
+#############################
+Gilleleje-PSK build flow
+#############################
+
+The design is checked by four make targets at the top of the repository. Each
+of them covers both shipped builds, the default build and the build with
+``ACQ_EN = 0`` and ``FLL_EN = 0``. Every output goes below ``build/``, which
+is not tracked.
+
+1. Targets
+==========
+
+The targets and their pass criteria are listed in the following table.
+
+.. list-table:: Make targets
+   :header-rows: 1
+
+   * - Target
+     - Tools
+     - Passes when
+   * - ``make lint``
+     - Verilator ``--lint-only -Wall``, slang ``-Werror``
+     - No warning remains in the common cells or in ``glj_top``, for each
+       build, with and without ``GLJ_MACROS``
+   * - ``make test``
+     - Verilator 5.052
+     - Every test prints ``PASS``, apart from listed known failures
+   * - ``make elab``
+     - Yosys with ``read_slang``
+     - No latch, logic loop, multiply driven net, undriven net, initial
+       value or oversized writable array is found in ``glj_top``
+   * - ``make synth``
+     - OpenROAD flow, ASAP7
+     - Synthesis and floorplan finish for each build
+   * - ``make ci``
+     - All of the above but synthesis
+     - ``lint``, ``test`` and ``elab`` pass, run in that order
+
+Continuous integration runs ``bash .ci/run``, which installs what is missing
+and then runs ``lint``, ``test`` and ``elab``. Its last line is the test
+count.
+
+2. Lint
+=======
+
+Lint runs on the file list ``rtl/glj_top.f`` and on each common cell in the
+shapes that select flops and every macro tiling. Verilator waivers are kept
+in ``rtl/lint_waivers.vlt``, and every waiver carries a comment with its
+reason. Logs are written to ``build/lint``.
+
+3. Tests
+========
+
+3.1 Test directories
+--------------------
+
+A test directory is ``dv/unit/<unit>``, ``dv/top`` or ``dv/top/<name>``. The
+simple form holds ``tb_<unit>.sv`` and ``files.f`` and gives one test named
+after the directory. A directory with several tests or options holds a
+``test.mk`` fragment instead, which appends names to ``TESTS`` and can set
+the variables below for each test.
+
+.. list-table:: Per-test variables in test.mk
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``<test>_TOP``
+     - ``tb_<test>``
+     - Top module
+   * - ``<test>_FILES``
+     - none
+     - File lists (``.f``) and sources, relative to the repository root
+   * - ``<test>_FLAGS``
+     - none
+     - Extra Verilator options, such as ``-D`` and ``-G``
+   * - ``<test>_SEED``
+     - 1
+     - Seed passed as ``+seed=N``
+   * - ``<test>_ARGS``
+     - none
+     - Extra plusargs
+   * - ``<test>_TIMEOUT``
+     - 900
+     - Wall-clock limit in seconds
+
+3.2 Build and run
+-----------------
+
+Each test is built with ``--binary --timing --assert -Wall -Wno-fatal
+--x-assign unique --x-initial unique`` in ``build/test/<test>`` and run with
+``+verilator+rand+reset+2``, ``+seed=N`` and ``+testname=<test>``. The seed
+is fixed per test, so a failure can be reproduced with ``make test-<test>``.
+A testbench must print exactly one line ``PASS <test>`` or
+``FAIL <test>: <reason>``. A build error, a failed assertion, a run past the
+wall-clock limit or a missing or repeated result line counts as a failure.
+Testbenches end a hung run with their own cycle watchdog.
+
+``make test`` builds the tests in parallel, writes one line per test to
+``build/test/summary.txt`` and prints ``N passed, M failed`` last. It fails
+when any test that is not a known failure fails.
+
+3.3 Known failures
+------------------
+
+``dv/known_failures.txt`` holds one test name and its reason per line. A
+listed test that fails is printed with the reason as a known issue and is not
+counted as failed. A listed test that passes is reported so that its entry
+can be removed.
+
+4. Elaboration checks
+=====================
+
+``scripts/elab.tcl`` reads the design with ``read_slang`` and
+``SYNTHESIS`` defined, runs ``proc`` and then checks each module and the
+flattened design. Each build is checked with behavioural RAMs and with
+``GLJ_MACROS``, where the macros are black boxes from their Liberty files.
+The slang frontend ties an undriven variable to x through a buffer, so
+buffers with an x input are reported as undriven. Initial values are refused
+because the flow drops them without a warning. With ``GLJ_MACROS``, a
+writable array of more than 4096 bits that is not behind a RAM wrapper is
+refused, because the flow would build it from flops. Constant tables are
+ROMs and are only listed in the log.
+
+5. Synthesis
+============
+
+``syn/config.mk`` configures the OpenROAD flow for ASAP7 with the slang
+frontend, ``SYNTH_ARGS = -noabc``, hierarchical synthesis and the macros of
+section 6.2. The memory limit of the flow is raised to 32768 bits so that
+ROMs, which become logic, pass. Writable arrays are held to 4096 bits by
+``make elab``. Timing is checked at the WC corner, and the BC corner is loaded
+as well. ``make synth`` runs the steps ``synth`` and ``floorplan`` for each
+build in ``build/synth/<build>`` and then ``scripts/synth_report.tcl``.
+
+The constraints in ``syn/constraints.sdc`` are given in the following table.
+Every input but the clock and every output has its own minimum and maximum
+delay.
+
+.. list-table:: Timing constraints
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock ``i_clk``
+     - 2604 ps (384 MHz)
+   * - Input delay, max / min
+     - 30 % / 5 % of the period
+   * - Output delay, max / min
+     - 30 % / 5 % of the period
+
+The report ``build/synth/<build>/report.txt`` lists, for each unit (the first
+level of instance names), its cell count, macro count, area and the worst
+setup slack of paths ending in and starting from the unit. Paths from
+``i_rst_n`` are left out because the reset is not buffered before placement.
+
+6. Common cells
+===============
+
+6.1 RAM wrappers
+----------------
+
+Every array is placed behind ``glj_ram_1r1w`` or ``glj_ram_1p``. Both have a
+read latency of one clock. The read data of ``glj_ram_1r1w`` is the word at
+``i_rd_addr`` one clock after ``i_rd_en``, and it holds while ``i_rd_en`` is
+low. A read and a write of the same address in the same cycle return the old
+word. The read data of ``glj_ram_1p`` changes only after a cycle with
+``i_en`` high and ``i_wr_en`` low, so a write never updates ``o_rd_data``.
+Neither wrapper has a reset, and a word that was never written reads as an
+unknown value.
+
+6.2 Macro mapping
+-----------------
+
+Without ``GLJ_MACROS``, every array is a behavioural array. With
+``GLJ_MACROS`` (synthesis, and simulation of the mapping), an array of more
+than 4096 bits is mapped as given in the following table. Any other shape
+over 4096 bits stops elaboration with an error.
+
+.. list-table:: Macro mapping
+   :header-rows: 1
+
+   * - Wrapper
+     - Shape
+     - Macro
+     - Tiling
+   * - ``glj_ram_1r1w``
+     - DEPTH up to 32
+     - ``fakeregfile_32x46``
+     - ceil(WIDTH / 46) columns
+   * - ``glj_ram_1r1w``
+     - DEPTH 33 to 128
+     - ``fakeregfile_128x64``
+     - ceil(WIDTH / 64) columns
+   * - ``glj_ram_1p``
+     - DEPTH 2048, WIDTH up to 39
+     - ``fakeram7_2048x39``
+     - one macro
+
+The last column is padded with zeros and its spare read bits are left
+unused. All write mask bits are tied high. The macro read data is registered
+on the clock, so the wrappers keep their one-clock latency. The macros give
+no defined output after an idle or write cycle, so a mapped wrapper holds the
+last read word in a register of WIDTH bits and selects it while no new read
+data is due. The simulation models in ``rtl/macros`` drive unknown data in
+that case to prove the hold.
+
+6.3 FIFO
+--------
+
+``glj_fifo`` is a synchronous show-ahead FIFO. ``o_pop_data`` is the oldest
+word whenever ``o_empty`` is low, and ``i_pop`` removes it. A push while full
+and a pop while empty are ignored and flagged by assertions. ``o_count`` is
+the number of words held, ``o_empty`` is high at zero and ``o_full`` at
+DEPTH. A FIFO of more than 4096 bits stores its words in ``glj_ram_1r1w`` and
+keeps the two oldest words in a register stage. A push into an empty or
+nearly empty FIFO goes straight to that stage, so both storage forms have
+the same timing at the ports and sustain one push and one pop per clock.
+
+6.4 Multiplier
+--------------
+
+``glj_mult`` registers its operands and then its product. ``o_p`` holds the
+full ``A_W + B_W`` bit product of the operands presented two clocks earlier,
+signed when ``SIGNED`` is 1. It has no reset.

@@ -1,0 +1,6 @@
+// ============================================================================
+// lint_waivers.vlt
+// Lint waivers for Verilator, each with its reason
+// ============================================================================
+
+`verilator_config

@@ -1,0 +1,77 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_test.sh
+# Build and run one Verilator test
+# ============================================================================
+#
+# Usage: run_test.sh NAME TOP SEED TIMEOUT_S BUILD_DIR -- VERILATOR_ARGS -- PLUSARGS
+# Writes BUILD_DIR/result with one PASS or FAIL line and always exits 0, so
+# a broken test never stops the rest of the run.
+
+set -uo pipefail
+
+name=$1
+top=$2
+seed=$3
+timeout_s=$4
+dir=$5
+shift 5
+
+verilator_args=()
+plusargs=()
+if [[ ${1:-} == -- ]]; then
+  shift
+fi
+while [[ $# -gt 0 && $1 != -- ]]; do
+  verilator_args+=("$1")
+  shift
+done
+if [[ ${1:-} == -- ]]; then
+  shift
+fi
+plusargs=("$@")
+
+mkdir -p "$dir"
+rm -f "$dir/result"
+
+# ============================================================================
+# Build
+# ============================================================================
+
+if ! verilator "${verilator_args[@]}" --top-module "$top" --Mdir "$dir/obj" -o sim \
+  >"$dir/build.log" 2>&1; then
+  reason=$(grep -m1 -E '^%Error' "$dir/build.log" || true)
+  echo "FAIL $name: build failed: ${reason:-see $dir/build.log}" | tee "$dir/result"
+  exit 0
+fi
+
+# ============================================================================
+# Run
+# ============================================================================
+
+timeout "$timeout_s" "$dir/obj/sim" +seed="$seed" +testname="$name" \
+  +verilator+rand+reset+2 +verilator+seed+"$seed" "${plusargs[@]}" \
+  >"$dir/run.log" 2>&1
+status=$?
+
+lines=$(grep -E "^(PASS|FAIL) " "$dir/run.log" || true)
+count=$(grep -c . <<<"$lines" || true)
+
+if [[ $status -eq 124 ]]; then
+  result="FAIL $name: killed after ${timeout_s} s"
+elif [[ $count -eq 0 ]]; then
+  reason=$(grep -m1 -E '%Error|Assertion failed' "$dir/run.log" || true)
+  result="FAIL $name: no PASS/FAIL line, exit $status${reason:+, $reason}"
+elif [[ $count -gt 1 ]]; then
+  result="FAIL $name: $count PASS/FAIL lines"
+elif [[ $lines == "PASS $name" && $status -eq 0 ]]; then
+  result="PASS $name"
+elif [[ $lines == "PASS $name" ]]; then
+  result="FAIL $name: exit $status after PASS"
+elif [[ $lines == "FAIL $name"* ]]; then
+  result=$lines
+else
+  result="FAIL $name: unexpected result line '$lines'"
+fi
+
+echo "$result" | tee "$dir/result"

@@ -1,0 +1,32 @@
+# ============================================================================
+# constraints.sdc
+# One 384 MHz clock with I/O budgets
+# ============================================================================
+
+# ASAP7 time unit is the picosecond.
+set clock_port i_clk
+set clock_period 2604
+
+# External budgets as a fraction of the period
+set input_delay_max_fraction 0.30
+set input_delay_min_fraction 0.05
+set output_delay_max_fraction 0.30
+set output_delay_min_fraction 0.05
+
+# ============================================================================
+# Clock
+# ============================================================================
+
+create_clock -name core_clock -period $clock_period [get_ports $clock_port]
+
+# ============================================================================
+# Inputs and outputs
+# ============================================================================
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay -clock core_clock -max [expr {$clock_period * $input_delay_max_fraction}] $data_inputs
+set_input_delay -clock core_clock -min [expr {$clock_period * $input_delay_min_fraction}] $data_inputs
+set_output_delay -clock core_clock -max [expr {$clock_period * $output_delay_max_fraction}] $data_outputs
+set_output_delay -clock core_clock -min [expr {$clock_period * $output_delay_min_fraction}] $data_outputs
