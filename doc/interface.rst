@@ -202,10 +202,12 @@ track and lost. A channel leaves reset idle.
      - Not running. Configuration may be written.
    * - Starting
      - 1
-     - START_AT accepted, LFSR jump in progress or start armed at the head
+     - START_AT accepted or acquisition detected, LFSR jump in progress or
+       start armed at the head
    * - Acquire
      - 2
-     - Queued for or under blind acquisition (ACQ_EN = 1)
+     - Started by START_ACQ, queued for or under blind acquisition
+       (ACQ_EN = 1)
    * - Pull-in
      - 3
      - Running with per-segment loop updates
@@ -214,7 +216,7 @@ track and lost. A channel leaves reset idle.
      - Running with per-interval FLL updates, producing track records
    * - Lost
      - 5
-     - Lock lost. The channel is not running.
+     - Lock lost or acquisition failed. The channel is not running.
 
 5.2 Generation
 --------------
@@ -223,7 +225,9 @@ Every channel carries a 4-bit generation. It is zero after reset and
 increases by one (modulo 16) with every START_AT, START_ACQ and STOP that is
 accepted and with every entry to lost. Every record carries the generation of
 the run that produced it, so software can tell the records of a stopped run
-from those of the new one.
+from those of the new one. A retry and a handoff from acquire to pull-in keep
+the generation, so an acquisition and the tracking that follows it form one
+run. A re-acquisition started by AUTO_REACQUIRE counts as a START_ACQ.
 
 5.3 START_AT
 ------------
@@ -267,7 +271,18 @@ frequency is constant over every track interval. In track the FLL updates
 once per interval from the regression. A channel in track whose lock count
 falls to zero enters lost: it stops, raises the lock-lost event and the
 interrupt. A channel in pull-in whose segment number reaches PULLIN_LIMIT
-without a track decision also enters lost.
+without a track decision also enters lost. With AUTO_REACQUIRE set, a channel
+that enters lost goes on to acquire (section 11.5).
+
+5.6 START_ACQ
+-------------
+
+START_ACQ starts a blind acquisition of the channel (ACQ_EN = 1). It is
+accepted only in idle and lost, with a valid configuration and a valid
+acquisition window (section 9.3). The channel enters acquire and starts on
+its next sample, whatever its index, with local code phase 0. It is then
+searched, and a detection hands it off to pull-in at a sample index and code
+phase derived from the search (section 11).
 
 6. Sample processing
 ====================
@@ -355,8 +370,11 @@ segment. The FLL unit is the segment in pull-in and the interval in track.
 
 For segment j, theta_j is the angle of P_j in turns and |E_j|, |P_j|,
 |L_j| are the magnitudes, expressed in units of 2^11 of the correlation sum
-and saturated to 16 bits. The block computes them with a 16-iteration
-vectoring CORDIC, the angle to within 2 LSB of a 16-bit turn.
+and saturated to 16 bits, rounded to nearest within ±1 LSB. The block
+computes them with a 16-iteration vectoring CORDIC, the angle to within 2 LSB
+of a 16-bit turn. The DLL discriminator below is formed from these 16-bit
+magnitudes and rounded to nearest in units of 2^-15, with +1 saturated to
+1 - 2^-15.
 
 7.2 Phase unwrap
 ----------------
@@ -408,8 +426,10 @@ The FLL keeps a correction C and a drift term R (both in NCO units,
 takes effect from segment j + 2. In track the error of interval k is the
 regression residual err_k = F_k (section 7.5) in NCO units and the same
 update with FLL_KP_TRACK and FLL_KI_TRACK takes effect from interval k + 2.
-The correction is saturated to ±2^31. With FLL_EN = 0 the correction stays
-zero. At sample level, the sample that evaluates the last chip of unit k + 1
+In fixed point the updates are R = sat(R + floor(KI · err / 2^24)) and
+C = sat(C + floor(KP · err / 2^16) + R), where sat limits to a signed 32-bit
+value, and the track error is F rounded half up to NCO units and limited to
+±(2^23 - 1). With FLL_EN = 0 the correction stays zero. At sample level, the sample that evaluates the last chip of unit k + 1
 still advances the NCO with the old correction, and the new correction
 advances it from the channel's next sample.
 
@@ -423,7 +443,10 @@ the unwrapped phases phi_j (turns), the regression slope is
 
 (s = 0 for N = 1), and the residual frequency in NCO units is
 F = s · 2^32 / 512. The record's frequency is f_base + C + F, where C is the
-correction in force over the interval.
+correction in force over the interval, formed as
+((CH_NCO_FREQ + C) mod 2^32) · 2^8 + F · 2^8 modulo 2^40 with F kept to
+2^-40. The record's mean prompt magnitude is the mean of |P_j| rounded down.
+Times t_j are taken as differences modulo the index wrap.
 
 The coherent timing residual is
 
@@ -446,7 +469,10 @@ A segment is good when |P_j| >= LOCK_THRESHOLD. The lock count starts at
 zero, increases by one on a good segment up to LOCK_MAX and decreases by one
 on any other segment down to zero. The FLL lock flag is set when the
 magnitude of the last FLL error (the segment error in pull-in, the interval
-residual F in track) is below FREQ_LOCK_THRESHOLD.
+residual F in track) is below FREQ_LOCK_THRESHOLD. The record carries the
+flag of its own interval. In the per-segment lock report of a channel in
+track the flag follows the last finalised interval, whose timing is not
+fixed, so only the record's flag is specified.
 
 8. AGC and gain words
 =====================
@@ -636,6 +662,22 @@ global registers are listed below.
      - RW
      - 0x7FFF8000
      - AGC_GAIN_MIN [15:0], AGC_GAIN_MAX [31:16]
+   * - 0x070
+     - ACQ_CFG
+     - RW
+     - 0x00000002
+     - ACQ_RETRIES [3:0], AUTO_REACQUIRE [8]
+   * - 0x074
+     - ACQ_THRESHOLD
+     - RW
+     - 0x00002940
+     - [15:0], detection threshold, unsigned Q4.12
+   * - 0x078
+     - ACQ_TIMEOUT
+     - RW
+     - 0x0000FFFF
+     - [15:0], clocks without a captured sample before a capture is
+       aborted, 0 for no limit
 
 The channel bank is listed below.
 
@@ -723,6 +765,11 @@ The channel bank is listed below.
      - 0
      - Late words [15:0], replaced words [31:16], saturating; cleared when
        the AGC is enabled
+   * - 0x3C
+     - CH_ACQ_WINDOW
+     - RW
+     - 0
+     - [12:0] acquisition window W in chips
 
 9.2 Access rules
 ----------------
@@ -745,6 +792,8 @@ A start is refused with PSLVERR when DEGREE is outside 2 to 25, PERIOD is
 outside 2 to 2^25 - 1, CH_SPACING is outside 2 to 32, either seed is zero or
 has a bit at or above DEGREE, either polynomial has a bit at or above DEGREE,
 the start chip is at or above PERIOD, or INTERVAL_N is outside 1 to 150.
+START_ACQ is also refused when CH_ACQ_WINDOW is outside 1 to
+min(4,096, PERIOD). The start chip is then the window offset W0.
 
 9.4 Interrupt causes
 --------------------
@@ -755,6 +804,11 @@ gain word late [3], saturation [4], acquisition done [5], acquisition failed
 happens. IRQ_STATUS reads IRQ_RAW masked by IRQ_ENABLE. Writing one to an
 IRQ_STATUS bit clears the cause whether it is enabled or not; an event in the
 same cycle as the clear leaves it set. ``o_irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE is set.
+
+The acquisition causes are raised by results of the channel's current run.
+Acquisition done is raised by a detection, capture aborted by every aborted
+capture, and acquisition failed when an attempt without a detection leaves no
+retry (section 11.5).
 
 10. Records
 ===========
@@ -827,29 +881,178 @@ channel to lost produces no track record, because its result arrives after
 the lock decision and carries the old generation.
 
 The code phase has a resolution of 2^-16 chip, and rho is computed to at
-least 2^-10 chip.
+least 2^-10 chip. The started event of an acquisition carries the index S_A
+of the channel's first sample in acquire, and the started event of a handoff
+carries the handoff index S (section 11).
+
+Every result of an acquisition attempt produces an acquisition record of
+three words. Its fields are listed in the following tables.
+
+.. list-table:: Acquisition record, word 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [127:124]
+     - Type, 3
+   * - [123:119]
+     - Channel
+   * - [118:115]
+     - Generation
+   * - [114]
+     - Detected
+   * - [113]
+     - Capture aborted
+   * - [112]
+     - Gain change, a gain word of the channel was taken during the capture
+   * - [111:108]
+     - Attempt, 0 for the first
+   * - [107:64]
+     - Noise sum, the sum of all cell energies of the window
+   * - [63:32]
+     - S0, index of the first captured sample
+   * - [25:0]
+     - h0 = (S0 - S_A) mod 2P, half-chips
+
+.. list-table:: Acquisition record, word 1
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [127:96]
+     - Energy of peak 0, the largest
+   * - [95:64]
+     - Energy of peak 1
+   * - [63:32]
+     - Energy of peak 2
+   * - [31:0]
+     - Energy of peak 3
+
+.. list-table:: Acquisition record, word 2
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [127:112]
+     - Cells in the noise sum
+   * - [107:81]
+     - Position of peak 0, quarter-chips modulo 4P
+   * - [80:54]
+     - Position of peak 1
+   * - [53:27]
+     - Position of peak 2
+   * - [26:0]
+     - Position of peak 3
+
+An aborted capture reports zero energies, positions, noise sum and cells, and
+unused peak entries are zero.
 
 11. Acquisition
 ===============
 
-Blind acquisition belongs to builds with ACQ_EN = 1. It is specified here
-and not yet built: START_ACQ is refused with PSLVERR in every build of this
-release.
+Blind acquisition belongs to builds with ACQ_EN = 1. It finds the code phase
+of a channel whose timing is unknown and then starts the channel in pull-in
+at that phase.
 
-START_ACQ starts the channel at its next sample with local code phase 0 and
-the loops frozen, so the local code advances exactly half a chip per sample,
-and queues it. For the channel at the head of the queue the capture takes
-the next 8,192 samples after derotation by the channel's NCO (section 6.3),
-with the first sample's index S0 and local half-chip phase h0, quantised to
-4 bits per component. A window of W chips (1 to min(4,096, P)) from offset
-W0 is searched in batches of 256 half-chip hypotheses with 256-chip coherent
-and 16-fold noncoherent integration. Each cell energy and each straddle
-energy (the sum of two neighbouring correlators) enters one peak list, one
-noise floor and one threshold. Because neighbouring correlators share about
-0.69 of their noise, a straddle cell has about 3.4 times the noise power of
-an ordinary cell, so straddle energies are multiplied by 19/64 before they
-are summed. Peak distance is taken modulo 2P. A detection hands off as a
-start at S0 + L_H(W) with phase h0 + L_H(W) + delta modulo 2P.
+11.1 Start and queue
+--------------------
+
+START_ACQ starts the channel at its next sample, with index S_A, with local
+code phase 0 and the loops frozen, so the local code advances exactly half a
+chip per sample. The start produces a started event with index S_A, and the
+channel joins the acquisition queue. Channels are searched one at a time, in
+the order in which their acquisitions started, and a retry joins the tail of
+the queue. The queue holds each channel at most once and never overflows.
+
+A capture begins when its channel reaches the head of the queue, so S0
+depends on the searches of other channels. Everything from S0 on depends on
+the channel alone.
+
+11.2 Capture
+------------
+
+For the channel at the head of the queue the capture takes the next 8,192
+samples after derotation by the channel's NCO (section 6.3), with the first
+sample's index S0 and local half-chip phase h0 = (S0 - S_A) mod 2P. Each
+component x is quantised to 4 bits as
+
+   q = min(7, max(-8, floor(x / 2^s + 1/2))).
+
+The shift s is derived from AGC_SETPOINT, so that the step 2^s lies between a
+quarter and a half of the noise deviation sigma per component that the
+setpoint implies for a noise-dominated input. With
+log2(sigma) = AGC_SETPOINT / (1280 log10 2) - 1/2,
+
+   s = min(15, max(0, floor(log2(sigma)) - 1)),
+
+which is the largest k from 1 to 15 with
+AGC_SETPOINT >= ceil(385.318 (k + 1.5)), or 0 if there is none. The reset
+setpoint 4818 gives s = 11. The shift, ACQ_THRESHOLD and ACQ_TIMEOUT are
+taken when the channel's search command is issued.
+
+The capture is aborted when ACQ_TIMEOUT consecutive clocks pass without a
+sample of the channel. A value of zero disables the limit.
+
+11.3 Search and decision
+------------------------
+
+A window of W chips (1 to min(4,096, P)) from offset W0 = CH_START_CHIP is
+searched in batches of 256 half-chip hypotheses with 256-chip coherent and
+16-fold noncoherent integration. Each cell energy and each straddle energy
+(the sum of two neighbouring correlators) enters one peak list, one noise
+floor and one threshold. Because neighbouring correlators share about 0.69
+of their noise, a straddle cell has about 3.4 times the noise power of an
+ordinary cell, so straddle energies are multiplied by 19/64 before they are
+summed. Peak distance is taken modulo 2P. Peak positions are absolute code
+phases at S0 in quarter-chips modulo 4P.
+
+The channel is detected when the largest energy E_0 is non-zero and
+
+   E_0 · cells >= (ACQ_THRESHOLD / 4096) · noise_sum.
+
+A noise-only cell energy divided by its mean follows a gamma distribution of
+shape 16 and scale 1/16. The reset threshold 0x2940 (2.578) is its upper
+quantile at 0.01 / 4,088, which puts the false-alarm probability near 1% per
+search over the 4,088 cells of a 1,024-chip window.
+
+11.4 Handoff
+------------
+
+A detection hands the channel off to pull-in at a fixed distance from the
+capture,
+
+   L_H(W) = 8,192 + ceil(2W / 256) · 8,704 + 512 samples,
+
+which covers the capture, the longest search of W chips and the handoff jump
+at one sample per clock. Because L_H depends on W alone, the handoff never
+depends on the traffic of other channels. With p_0 the position of peak 0,
+
+   S = (S0 + L_H(W)) mod 2^32
+   q = (p_0 + 2 L_H(W)) mod 4P
+   phi_S = q / 4 chips.
+
+The channel enters starting with its generation unchanged and is started as
+by START_AT at S and phi_S (section 5.3). The handoff jump goes ahead of
+queued START_AT jumps. The sample with index S starts the channel in pull-in
+and produces a started event with index S. The AGC of the channel runs on
+through the handoff. A refused handoff leaves the channel idle with a
+start-refused event, as a refused START_AT does.
+
+11.5 Retry, loss and re-acquisition
+-----------------------------------
+
+An attempt that is not detected, or whose capture was aborted, is retried
+with the same S_A while fewer than ACQ_RETRIES retries have been made. After
+the last permitted attempt the channel enters lost and raises acquisition
+failed. The record of that attempt is the last record of the run.
+
+A channel that enters lost for any reason while AUTO_REACQUIRE is set
+re-enters acquire as if START_ACQ had been written, provided its
+configuration and window are still valid (section 9.3). Otherwise it stays
+lost. The loss and the new acquisition each increase the generation.
+
+STOP cancels the channel's queue entry, capture, search or handoff. Results
+of the stopped run are dropped.
 
 12. Where requests meet
 =======================

@@ -1,0 +1,528 @@
+..
+   ==========================================================================
+   design_freq.rst
+   Design of glj_freq
+   ==========================================================================
+
+#############################
+glj_freq design
+#############################
+
+glj_freq turns segment results into loop updates and interval measurements.
+Every segment of a running channel gives a prompt phase and three magnitudes
+from a pipelined vectoring CORDIC. From these the unit unwraps the phase,
+counts lock, forms the DLL discriminator, runs the pull-in FLL and
+accumulates the regression sums of the track interval. When an interval ends,
+a snapshot of its sums goes to a separate finalisation engine, which computes
+the frequency and code phase of the record and the track FLL update.
+
+The segment path accepts one segment every three clocks and keeps up with 32
+segments that arrive on consecutive clocks. The finalisation engine takes
+about 180 clocks per interval, so 32 intervals that end together are done
+well within one interval.
+
+1. Interface
+============
+
+1.1 Parameters
+--------------
+
+The parameters are listed below.
+
+.. list-table:: Parameters of glj_freq
+   :header-rows: 1
+
+   * - Name
+     - Default
+     - Meaning
+   * - ``NUM_CHANNELS``
+     - 32
+     - Channels, 1 to 32
+   * - ``FLL_EN``
+     - 1
+     - 0 removes the FLL filter and its table writes, and the record
+       frequency is the programmed NCO frequency plus the regression
+
+1.2 Ports
+---------
+
+The ports are listed below. Types are those of glj_pkg.
+
+.. list-table:: Ports of glj_freq
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - Clock and synchronous active-low reset
+   * - ``i_cfg_wr``
+     - in
+     - glj_cfg_wr_t
+     - Configuration broadcast, CFG_PERIOD and CFG_NCO_FREQ are kept
+   * - ``i_loop_cfg``
+     - in
+     - glj_loop_cfg_t
+     - INTERVAL_N, FLL gains, DISC_GAIN, lock and FLL lock thresholds,
+       LOCK_MAX
+   * - ``i_gen``
+     - in
+     - 4 bits per channel
+     - Current generation of every channel
+   * - ``i_seg_valid``, ``i_seg``
+     - in
+     - glj_seg_result_t
+     - Segment results, at most one per clock
+   * - ``i_track_note``
+     - in
+     - glj_track_note_t
+     - Track decision from segment k, no pull-in FLL update after it
+   * - ``o_disc``
+     - out
+     - glj_disc_t
+     - DLL discriminator, one per segment
+   * - ``o_fll_wr``
+     - out
+     - glj_table_wr_t
+     - FLL table write, never valid with ``FLL_EN = 0``
+   * - ``o_lock``
+     - out
+     - glj_lock_t
+     - Lock report, one per segment
+   * - ``o_interval_valid``, ``o_interval``
+     - out
+     - glj_interval_result_t
+     - Interval result, one-clock pulse
+   * - ``o_fifo_overflow``
+     - out
+     - logic
+     - A segment met a full segment FIFO and was lost (never expected)
+
+1.3 Structure
+-------------
+
+The unit is split into the modules below.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - ``glj_freq``
+     - Wiring of the modules below
+   * - ``glj_freq_input``
+     - Segment FIFO, stale drop, CORDIC issue and result capture
+   * - ``glj_cordic``
+     - 16-iteration vectoring CORDIC, one vector per clock
+   * - ``glj_freq_segment``
+     - Context pipeline: unwrap, lock, pull-in FLL request, regression sums
+   * - ``glj_freq_disc``, ``glj_divider``
+     - Discriminator with a pipelined shift-subtract divider
+   * - ``glj_fll``
+     - FLL state per channel and the FLL table writes
+   * - ``glj_finalise``
+     - Snapshot queue and interval finalisation
+   * - ``glj_wide_mult``, ``glj_serial_divider``
+     - Multi-cycle multiply from 16-bit limbs and a one-bit-per-clock
+       divider, both used by the finaliser
+   * - ``glj_recip_table``
+     - Generated reciprocal table of the regression denominator
+   * - ``glj_freq_pkg``
+     - Local widths and records
+
+2. Segment path
+===============
+
+2.1 Input and CORDIC issue
+--------------------------
+
+Segments enter a 32-entry ``glj_fifo``. A push that meets a full FIFO is
+dropped, pulses ``o_fifo_overflow`` and fails ``a_segment_fifo_never_full``.
+The head of the FIFO is popped when the issue stage is free. A segment whose
+generation differs from ``i_gen`` of its channel is dropped on the pop, one
+per clock. A live segment sends P, E and L to the CORDIC on three
+consecutive clocks, so the next pop is three clocks later.
+
+The segment's own fields travel past the CORDIC in a 16-entry flop FIFO. On
+the clock after P, the operands of the timing residual are formed there from
+P and L - E by a rounded right shift of 6 bits and saturation to 22 bits.
+
+2.2 CORDIC
+----------
+
+``glj_cordic`` first rotates a vector with negative x by half a turn, so the
+16 iterations only have to cover the right half plane. Then the vector is
+normalised, its leading one moved to bit 21 of a 26-bit datapath, so small
+vectors keep the same relative precision as large ones. The angle accumulator
+has 24 fraction bits of a turn and is rounded to 16 bits at the end.
+
+The magnitude is x times round(2^18 / K16) = 159188, where K16 = 1.64676 is
+the gain of 16 iterations. The product is shifted back by the normalisation
+shift, rounded to 2^11 units of the correlation sum and saturated to 16 bits.
+The latency is 24 clocks.
+
+The accuracy measured over every 16-bit angle at five radii and 100,000
+random vectors is listed below.
+
+.. list-table:: CORDIC accuracy
+   :header-rows: 1
+
+   * - Quantity
+     - Worst error
+     - Note
+   * - Angle
+     - 0.82 LSB of a 16-bit turn
+     - Specified within 2 LSB
+   * - Magnitude
+     - 1 LSB
+     - Against the exact magnitude rounded to 2^11 units
+   * - Angle of an exact 16-bit grid angle at radius 2^26
+     - 0
+     - Relied on by the exact FLL test
+
+2.3 Context pipeline
+--------------------
+
+After the CORDIC a segment passes seven stages in ``glj_freq_segment``. The
+context of the channel is read from ``glj_ram_1r1w`` (32 x 540 bits) on the
+clock before stage 1 and written back from stage 7. A channel's next segment
+comes at least 480 samples later, so no forwarding is needed, and
+``a_one_per_channel`` checks that no channel is in the pipeline twice. The
+stages are listed below.
+
+.. list-table:: Segment stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Run start, prediction a + w, phase step, lock count, FLL request,
+       discriminator issue, cross products issued, interval bookkeeping
+   * - 2
+     - Phase error against the prediction, FLL lock flag, lock report,
+       square products issued, time sum
+   * - 3
+     - Unwrapped phase and tracker update
+   * - 4
+     - Phase relative to the interval's first segment, cross sum, issue of
+       j times phase
+   * - 5
+     - Phase sum and power sum
+   * - 6
+     - Weighted phase sum
+   * - 7
+     - Context write and interval snapshot
+
+The context fields are listed below.
+
+.. list-table:: Channel context
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - ``track_a``, ``track_w``
+     - 48 each
+     - Tracker a and w, 16 integer and 32 fraction bits of a turn
+   * - ``angle_prev``
+     - 16
+     - Last segment angle, for the pull-in error
+   * - ``phi_first``
+     - 32
+     - Unwrapped phase of the interval's first segment, 16.16 turns
+   * - ``sum_phi``, ``sum_jphi``
+     - 48 each
+     - Sums of phi_j - phi_0 and j (phi_j - phi_0), 2^-16 turn
+   * - ``sum_cross``, ``sum_power``
+     - 53 each
+     - Sums of Re{(L - E) conj(P)} and \|P\|^2 of the scaled operands
+   * - ``sum_dt``
+     - 48
+     - Sum of t_j - t_0, 2^-16 sample
+   * - ``t_first``, ``t_mid``
+     - 48 each
+     - t_0 and t_m, index and 16 fraction bits
+   * - ``c_mid``
+     - 25
+     - Code index of the middle chip of segment m
+   * - ``sum_mag``
+     - 24
+     - Sum of \|P_j\|
+   * - ``sat``
+     - 1
+     - OR of the segment flags
+
+The sums restart on the first segment of every interval and on every pull-in
+segment. Lock count, FLL lock flag, FLL hold, the run bookkeeping and the FLL
+state are flops per channel.
+
+2.4 Unwrap
+----------
+
+The tracker of the interface specification (section 7.2) runs with a and w
+as 48-bit turns with 32 fraction bits, modulo 2^16 turns. The error is the
+low 32 bits of the 16-bit angle minus the prediction, read as a signed
+fraction, which is the wrap to [-1/2, 1/2). Because phi_j = pred + e equals the
+angle plus a whole number of turns, its low 16 fraction bits are zero and the
+unwrapped phase is exact in 16.16 format. The halving and the step of w/8 are
+arithmetic shifts, so the tracker differs from double precision by less than
+2^-30 turn.
+
+2.5 Discriminator
+-----------------
+
+D = (\|L\| - \|E\|) / (\|L\| + \|E\|) is formed from the 16-bit magnitudes.
+``glj_divider`` produces 17 quotient bits of \|L - E\| x 2^16 / (L + E), one
+per stage, and the result is rounded half up to Q1.15, given the sign and
+saturated at +32767. Both magnitudes zero give zero. ``o_disc`` leaves 19
+clocks after stage 1.
+
+2.6 Lock
+--------
+
+The lock count and ``code_lock`` follow the interface specification (section
+7.6). The FLL lock flag is the magnitude of the last FLL error against
+FREQ_LOCK_THRESHOLD. In pull-in it is updated from every segment's error. In
+track it is updated when the finaliser emits an interval result, so on
+``o_lock`` it reflects whichever interval has been finished by then. The
+record carries the flag of its own interval.
+
+2.7 Run start
+-------------
+
+Segment 0 of a run clears the tracker, lock count, FLL state, FLL hold and
+the interval bookkeeping. A segment 0 that directly follows segment 65535 of
+the same generation is the unit count wrapping, not a new run, and clears
+nothing. In the same way the correction in force of section 3.2 is chosen by
+whether an interval of the track run has already ended, not by the interval
+number.
+
+3. FLL
+======
+
+3.1 Filter
+----------
+
+``glj_fll`` holds C, R and the previous C of every channel in flops. It
+takes pull-in requests from stage 1 of the segment path and track requests
+from the finaliser, and the pull-in request wins a clock on which both
+arrive. The update is
+
+   R = sat(R + (KI x err) >>> 24)
+
+   C = sat(C + (KP x err) >>> 16 + R)
+
+where ``>>>`` rounds down and sat clamps to the signed 32-bit range. R is
+clamped like C so it cannot wrap. The error of a pull-in segment is the
+16-bit phase step times 2^7, which is exact. The error of a track interval is
+F rounded half up to NCO units and limited to +-(2^23 - 1), a whole turn per
+segment. The products are ``glj_mult`` instances of 24 x 17 bits. The table
+write {gen, kind, unit, C} leaves six clocks after the request. Requests of a
+stale generation are dropped.
+
+A pull-in segment requests an update unless a track note has arrived for the
+run. The note of segment k arrives a few clocks after ``o_lock`` of segment k,
+long before segment k + 1, so segment k + 1 and every later segment write no
+pull-in entry.
+
+3.2 Correction in force
+-----------------------
+
+An update computed from interval k is in force over interval k + 2. The
+record frequency therefore uses the last pull-in correction for the first
+two intervals of a track run and the correction written two intervals back
+for every later one. This is the current C when the first interval is
+finalised and the previous C after that, because each finalisation writes
+exactly one update. With ``FLL_EN = 0`` the correction is zero.
+
+4. Interval finalisation
+========================
+
+4.1 Queue
+---------
+
+Stage 7 pushes a snapshot of the sums when the last segment of a track
+interval passes. The snapshot queue holds 32 entries, one per channel, and
+its push is asserted never to meet a full queue. A snapshot of a stale
+generation is dropped when it is popped, and a result or FLL request whose
+generation changes during the computation is not sent.
+
+4.2 Steps
+---------
+
+The finaliser is a sequencer around one ``glj_wide_mult`` (48 x 32 bits from
+six 17 x 17 ``glj_mult`` products) and one ``glj_serial_divider``. The steps
+are listed below with their clocks.
+
+.. list-table:: Finalisation steps
+   :header-rows: 1
+
+   * - Step
+     - Clocks
+     - Result
+   * - Load
+     - 1
+     - Configuration, correction in force, reciprocal entry
+   * - Scaled sum
+     - 10
+     - (N - 1) sum phi
+   * - Numerator
+     - 1
+     - 2 sum jphi - (N - 1) sum phi
+   * - Slope
+     - 12
+     - F in 2^-40 cycle per sample
+   * - Ratio
+     - 26
+     - sum cross / sum power
+   * - Rho
+     - 10
+     - DISC_GAIN x ratio x 2^-12
+   * - Mean time
+     - 50
+     - (sum of t_j - t_0) / N
+   * - Mean magnitude
+     - 26
+     - sum \|P_j\| / N
+   * - Code phase
+     - 36
+     - Offset, value and the modulo P
+   * - Frequency
+     - 2
+     - Record frequency, F in NCO units, FLL lock flag
+   * - FLL and result
+     - 2 or more
+     - Track request, then the result pulse
+
+4.3 Fixed point
+---------------
+
+With the phases in 2^-16 turn the slope numerator is
+NUM = 2 sum jphi - (N - 1) sum phi, and the residual is
+
+   F_fine = NUM x 12 / (N (N^2 - 1)) x 2^14
+
+in 2^-40 cycle per sample. ``glj_recip_table`` holds 12 / (N (N^2 - 1)) for N =
+2 to 150 as a 32-bit mantissa in [2^31, 2^32) and an exponent. It is written
+by ``scripts/gen_recip.py`` and is the only generated file. The product is
+shifted by the exponent less 14, rounded half up and saturated to 48 bits.
+N = 1 gives zero. F in NCO units for the FLL and the flag is F_fine / 2^8
+rounded half up.
+
+The record frequency is ((CH_NCO_FREQ + C) mod 2^32) x 2^8 + F_fine, taken
+modulo 2^40. The 32-bit sum wraps as the NCO itself does.
+
+The timing residual uses the scaled operands of section 2.1. Scaling P and
+L - E alike leaves the ratio unchanged, and the 53-bit sums cannot overflow
+for 150 segments of saturated operands. The ratio is computed to 22 fraction
+bits and saturates at +-4. Rho is DISC_GAIN x ratio x 2^-12 to 2^-24 chip.
+At the lock threshold (\|P\| about 2^17.6) the operand rounding moves rho by
+at most about 3e-4 chip for a single segment, well inside 2^-10 chip.
+
+The mean time is (sum of t_j - t_0) x 2^8 / N, so t_bar - S_ref is formed in
+2^-24 sample without the 32-bit index. Times are differences modulo 2^48, so
+an interval across the index wrap needs nothing special. The code phase is
+
+   V = c_m x 2^16 + round(2^16 x (256 ((N-1)/2 - m) - (t_bar - S_ref)/2 - rho))
+
+in 2^-16 chip, and its magnitude is reduced modulo P x 2^16 with 26 quotient
+bits, enough for any period from 2. A negative V with a non-zero remainder
+gives P x 2^16 minus the remainder. The mean prompt magnitude is the sum
+divided by N, rounded down.
+
+5. Budgets
+==========
+
+The budgets measured in the unit tests are listed below. Latencies count
+from the clock on which the segment is at ``i_seg``.
+
+.. list-table:: Measured budgets
+   :header-rows: 1
+
+   * - Item
+     - Budget
+     - Measured
+   * - DLL discriminator, lone segment
+     - 256 clocks from glj_interp
+     - 49 clocks
+   * - Pull-in FLL entry, lone segment
+     - 256 clocks from glj_interp
+     - 37 clocks
+   * - Last of 32 segments on consecutive clocks
+     - 256 clocks from glj_interp
+     - 111 (discriminator), 99 (FLL entry)
+   * - 32 intervals ending together, last result and FLL entry
+     - One interval (76,800 clocks at N = 150)
+     - 5,674 clocks
+   * - Finalisation of one interval
+     - One interval divided by the channels
+     - About 177 clocks
+
+The testbench checks the segment latencies against 224 clocks, which leaves
+32 clocks for glj_track. A segment comes at most every 480 samples per
+channel, and the whole block takes one sample per clock, so even N = 1 with
+every channel running leaves about 480 clocks per finalisation.
+
+No synthesis has been run on the unit yet. Every stage holds at most one
+adder of up to 54 bits, one shifter, a 32-entry read multiplexer or a
+``glj_mult``, and the largest multiplies are 24 x 17 and 22 x 22 bits.
+
+6. Verification
+===============
+
+The testbench ``tb_freq`` drives segment sums and plays glj_ctrl for the
+track decision and the note. Its reference model is a double-precision class
+written from the interface specification (section 7). Tolerances follow from
+the 2-LSB angle bound. Stimulus with exact 16-bit angles makes every pull-in
+FLL entry exact, and the frequency of a record must then agree within about
+one LSB of 2^-40. The code phase must agree within 1/1024 chip. The
+unwrapped phase of every segment is compared with the model's. The
+discriminator must lie within the range that +-1 LSB of the magnitudes allows.
+Lock counts, units, flags, indices and the order of every output are exact.
+In track the per-segment FLL lock flag is not checked, for the reason given
+in section 2.6.
+
+The tests are listed below, with their results for the seeds in
+``dv/unit/freq/test.mk``.
+
+.. list-table:: Tests (``make test-<name>``)
+   :header-rows: 1
+
+   * - Test
+     - Content
+     - Result
+   * - freq_cordic
+     - Every 16-bit angle at five radii, exact grid angles, corners,
+       100,000 random vectors
+     - Pass, angle 0.82 LSB, magnitude 1 LSB
+   * - freq_exact
+     - 8 staggered channels, exact angles, N = 7, nearly half a turn per
+       segment on channel 0, a channel across the index wrap
+     - Pass, frequency within 0.8 LSB
+   * - freq_noise
+     - 32 channels in bursts on consecutive clocks, noise, fades, N = 150,
+       32 intervals ending together
+     - Pass, residual within 48 LSB, code phase within 1.1e-5 chip
+   * - freq_short
+     - N = 1, 40 intervals on 4 channels
+     - Pass
+   * - freq_stale
+     - Restarts with segments still in the FIFO, with a snapshot being
+       finalised and with snapshots queued
+     - Pass
+   * - freq_reset
+     - Reset in mid-traffic, a burst on the first clock after it
+     - Pass
+   * - freq_wrap
+     - Segment and interval numbers wrapping inside a track run
+     - Pass
+   * - freq_fll_off
+     - ``FLL_EN = 0``, noise, N = 2
+     - Pass, no FLL writes
+   * - freq_macros
+     - freq_stale with the context RAM, segment FIFO and snapshot queue on
+       the register file models (``GLJ_MACROS``)
+     - Pass

@@ -1,0 +1,57 @@
+# ============================================================================
+# test.mk
+# glj_freq unit tests
+# ============================================================================
+
+FREQ_FILES := dv/unit/freq/files.f
+
+TESTS += freq_cordic
+
+freq_cordic_TOP := tb_cordic
+freq_cordic_FILES := $(FREQ_FILES) dv/unit/freq/tb_cordic.sv
+freq_cordic_SEED := 51
+
+# ============================================================================
+# Segment path and interval finalisation
+# ============================================================================
+
+TESTS += freq_exact freq_noise freq_short freq_stale freq_reset freq_wrap freq_fll_off freq_macros
+
+freq_exact_TOP := tb_freq
+freq_exact_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
+freq_exact_SEED := 52
+
+freq_noise_TOP := tb_freq
+freq_noise_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
+freq_noise_SEED := 53
+
+freq_short_TOP := tb_freq
+freq_short_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
+freq_short_FLAGS := -GNUM_CHANNELS=4
+freq_short_SEED := 54
+
+freq_stale_TOP := tb_freq
+freq_stale_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
+freq_stale_SEED := 55
+
+freq_reset_TOP := tb_freq
+freq_reset_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
+freq_reset_FLAGS := -GNUM_CHANNELS=8
+freq_reset_SEED := 57
+
+freq_wrap_TOP := tb_freq
+freq_wrap_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
+freq_wrap_FLAGS := -GNUM_CHANNELS=2
+freq_wrap_SEED := 58
+
+freq_fll_off_TOP := tb_freq
+freq_fll_off_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
+freq_fll_off_FLAGS := -GFLL_EN=0
+freq_fll_off_SEED := 56
+
+# Context RAM, segment FIFO and snapshot queue on the register file models
+freq_macros_TOP := tb_freq
+freq_macros_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
+freq_macros_FLAGS := -DGLJ_MACROS -f rtl/macros/macros.f
+freq_macros_ARGS := +scenario=freq_stale
+freq_macros_SEED := 59
