@@ -785,6 +785,13 @@ configuration is invalid. PSTRB must be all ones on
 writes; a partial write is refused with PSLVERR. PPROT is ignored. Every
 access completes in two cycles (no wait states).
 
+Status registers show the block's state at the read. CH_SAMPLE_INDEX does not
+yet count the samples in the input pipeline, at most 3 clocks' worth. A state
+change decided from a segment shows in CH_STATUS once the segment's result
+has reached glj_ctrl, within 1,024 of the channel's samples. LOCK_COUNT shows
+the last lock report of the current or last run and is zero after a start
+until the first report.
+
 9.3 Valid configuration
 -----------------------
 
@@ -804,6 +811,9 @@ gain word late [3], saturation [4], acquisition done [5], acquisition failed
 happens. IRQ_STATUS reads IRQ_RAW masked by IRQ_ENABLE. Writing one to an
 IRQ_STATUS bit clears the cause whether it is enabled or not; an event in the
 same cycle as the clear leaves it set. ``o_irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE is set.
+
+The saturation cause is raised by an AGC block whose saturated component
+count exceeds AGC_SAT_LIMIT (a fast-attack block).
 
 The acquisition causes are raised by results of the channel's current run.
 Acquisition done is raised by a detection, capture aborted by every aborted

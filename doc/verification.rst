@@ -30,7 +30,8 @@ The testbench is built from the following parts.
    * - Reference model
      - ``dv/model/glj_model*.svh``, ``glj_model_pkg.sv``
      - Registers, channel states, interpolation, correlation, loops,
-       interval measurement, records and the AGC of every channel
+       interval measurement, records, the AGC of every channel and the
+       gain word queue
    * - Channelizer and streams
      - ``dv/tb/glj_channelizer*.sv``, ``glj_stim*.sv``, ``glj_axis_if.sv``
      - Pilot signal, noise, level steps, gain application, channel order,
@@ -43,7 +44,8 @@ The testbench is built from the following parts.
      - ``dv/top/glj_top_scoreboard.svh``
      - Record and gain word comparison with the tolerances of section 3
    * - Tests
-     - ``dv/top/glj_top_tests.svh``, ``tb_top.sv``
+     - ``dv/top/glj_top_tests.svh``, ``glj_top_ctrl_tests.svh``,
+       ``tb_top.sv``
      - Test cases selected by ``+test=NAME``, port assertions, watchdog
 
 On every clock the environment first takes the sample accepted at the edge,
@@ -76,6 +78,14 @@ the code phase of every interval and applies the track FLL update. The AGC
 model forms the block power, the exact level and the loop of section 8 of the
 specification.
 
+The gain word queue of section 8.2 of the specification is modelled clock by
+clock with no latency. Each block end makes the channel's pending word, a
+newer word replaces a pending one and is counted, one word is presented at a
+time in round-robin order, and a word whose index has arrived when it is
+presented is re-stamped and counted as late. The counts and the sequence of
+words it predicts hold for the design whenever TREADY changes away from block
+ends and index arrivals, which the ``gain_backpressure`` test ensures.
+
 2.2 Readings of the specification
 ---------------------------------
 
@@ -104,23 +114,45 @@ the point is then settled in the specification.
        to later segments and leaves every slope unchanged.
    * - FLL lock flag of a track record
      - Taken from the interval's own residual F
-   * - Interval that ends on the segment that loses lock
-     - Its record may or may not be written
    * - Pull-in limit
      - Lost after segment j when j + 1 reaches ``PULLIN_LIMIT``
-   * - ``IRQ_RAW``, ``REC_DROPPED`` and reads of unmapped addresses
+   * - ``CH_SAMPLE_INDEX`` read in traffic
+     - May miss the samples of the channel accepted in the last 8 clocks
+       before the read completes
+   * - ``CH_STATUS`` after a sample
+     - A change made by a sample (start, refusal, lock count, track, lost)
+       may show up to 1,024 samples of the channel late, so the value before
+       it is also accepted. A change made by a command shows on the next
+       access. The lock count is compared in pull-in and track only. After a
+       decision near a threshold only the generation of a running channel is
+       compared.
+   * - Re-stamping of a gain word
+     - Decided on the channel's next index when the word is first presented,
+       known to within the same 8 clocks
+   * - Saturation cause
+     - Raised by full-scale input, which is both an AGC block with more than
+       ``AGC_SAT_LIMIT`` full-scale values and a track interval with clipped
+       input. The test drives both and expects the cause.
+   * - ``IRQ_RAW``, ``IRQ_STATUS``
+     - Start refused and lock lost are predicted, with ``IRQ_STATUS`` masked
+       by ``IRQ_ENABLE``. The other causes are checked by the ``irq`` and
+       ``rec_overflow`` tests.
+   * - ``REC_DROPPED`` and reads of unmapped addresses
      - Not predicted by the model. ``REC_DROPPED`` is compared with the
        records that the scoreboard found missing.
 
 A START_AT is predicted to start the channel when the start index is at least
-96 of the channel's samples ahead of the index at the command. A start index
-that has already passed is predicted as refused on the channel's next sample.
-Starts in between depend on the jump latency, and the tests avoid them. Blocks
-of the AGC start on the channel's next sample after the ``AGC_ENABLE`` write,
-so the tests write it while no sample of the channel is in flight.
+96 of the channel's samples ahead of the index at the command, and a start
+index that has already passed is predicted as refused on the channel's next
+sample. In between, the outcome depends on the jump latency. The model then
+holds the channel's samples from the start index on until the design's
+started or refused event arrives, and either replays them into a run that
+starts at the start index or writes the refused event. Blocks of the AGC start
+on the channel's next sample after the ``AGC_ENABLE`` write, so the tests
+write it while no sample of the channel is in flight.
 
-Acquisition (START_ACQ) is not modelled. The model accepts the command and
-counts it, and no test uses it yet.
+START_ACQ is refused in every build of this release, and the model predicts
+PSLVERR for it.
 
 3. Comparison rules
 ===================
@@ -176,6 +208,12 @@ unwrap residual within 1e-4 turn of half a turn and a pull-in frequency error
 at half a turn are reported by the model after the test, because the design
 may decide them the other way.
 
+The interval that ends on the segment that takes the channel to lost writes
+no record. No test makes a track record from an all-zero input, because the
+angle of a zero correlation is not defined, and no test uses ``INTERVAL_N`` =
+1, because the record frequency then carries the difference of the FLL
+correction that the regression residual absorbs for N > 1.
+
 After a STOP the records of the stopped run that the design had not yet
 written are dropped, as the specification allows, if the model made them
 within (N + 2) x 512 samples of the stop. An older record that is missing is
@@ -187,11 +225,13 @@ predicted record must have been seen.
 --------------
 
 Every gain word is matched to a block of its channel. A word whose index is
-the block's last index plus 256 is on time. Any other word must carry a
-re-stamped index, at least 256 samples past the block's on-time index and not
-past the channel's next index plus 256. It is counted as late. Blocks passed
-over are counted as replaced. ``CH_AGC_COUNTS`` must show the late count,
-and at least the replaced count.
+the block's last index plus 256 is on time, and its index must not have
+arrived when the word was first presented. Any other word must carry a
+re-stamped index, the channel's next index at its presentation plus 256, and
+belongs to the newest block ended by then (or the one before, when the newest
+ended within 64 samples). It is counted as late. Blocks passed over are
+counted as replaced. ``CH_AGC_COUNTS`` must show the late count, and at least
+the replaced count.
 
 The gain of a word is predicted from the design's previous word of the
 channel and the model's level errors of the blocks since. The tolerance for k
@@ -254,6 +294,58 @@ The tests below run in ``make test`` on seed 1. Every test uses
      - Reset of 4 clocks with all channels tracking and the AGC running, a
        read on the first clock after it, every channel idle afterwards and a
        START_AT at a near index
+   * - ``top_reprogram``
+     - default
+     - 32 channels started at index 400 and fed in the same order twice from
+       reset. In the second run one channel is stopped after a track record,
+       given new codes and started again. Every record of the other 31
+       channels must equal the first run's bit for bit.
+   * - ``top_reset_all``
+     - default
+     - Reset of 3 clocks with all channels tracking, the AGC running and
+       words waiting on both output streams, APB accesses attempted inside
+       the reset, a write, a sample and TREADY high on the first clock after
+       it. Reset values, idle channels and indices of the samples sent since
+       reset, no output word until a channel starts, a START_AT at a near
+       index, then a reset of one clock in track.
+   * - ``top_start_arm``
+     - default
+     - START_ACQ refused with a valid configuration. One channel at one
+       sample per clock, START_AT from 6 samples behind to 100 ahead of the
+       index at the command, one step apart, each ending in exactly one
+       started or refused event at the start index. With the input stopped,
+       a start at the next sample, 2^31 - 1 ahead (armed), 2^31 ahead,
+       2^31 - 1 behind and one behind (refused). A run from the first chip of
+       the period to two track records.
+   * - ``top_restarts``
+     - default
+     - Three channels, STOP with a segment in flight, a restart stopped
+       during its jump, STOP with a track record in flight, sixteen quick
+       restarts that wrap the generation twice and a last run to three track
+       records. No record of a generation follows its stopped event.
+   * - ``top_apb_reads``
+     - default
+     - Back-to-back reads of every channel's status and index at one sample
+       per clock from the starts until every channel has two track records.
+       Every clock takes a sample, and every read agrees with the model.
+   * - ``top_gain_backpressure``
+     - default
+     - Four channels with blocks of 512 a quarter block apart, eight stalls
+       of 1,200 to 40,000 clocks on the gain stream. ``CH_AGC_COUNTS`` and
+       the words seen must equal the gain word queue of the model.
+   * - ``top_rec_overflow``
+     - default
+     - 16 channels, the record stream held until a record is dropped and
+       20,000 clocks more, then stalls of up to 30,000 clocks. Records arrive
+       whole and in order, ``REC_DROPPED`` equals the records missing, and
+       the cause raises ``o_irq`` until it is cleared.
+   * - ``top_irq``
+     - default
+     - Start refused, lock lost in track (``INTERVAL_N`` = 8, ``LOCK_MAX`` =
+       4), record dropped, gain word late and saturation, each with its cause
+       masked and enabled. W1C of a masked cause, a clear swept from 3 clocks
+       before to 24 after the sample that refuses a start, every cause
+       pending at once and cleared one at a time.
    * - ``top_one_channel_open``, ``top_all_channels_open``
      - ACQ_EN = 0, FLL_EN = 0
      - As above

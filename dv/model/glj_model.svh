@@ -8,6 +8,9 @@ typedef struct {
   int unsigned mask;
   bit error;
   bit error_care;
+  int alternatives;
+  int unsigned alt_data[STATUS_ALTERNATIVES];
+  int unsigned alt_mask[STATUS_ALTERNATIVES];
 } apb_expect_t;
 
 class glj_model;
@@ -18,16 +21,14 @@ class glj_model;
   int unsigned globals[int unsigned];
   int unsigned bank[MAX_CHANNELS][BANK_WORDS];
   glj_model_channel chan[MAX_CHANNELS];
-
-  // Counts of things the model does not predict
-  int unsigned unmodelled;
-  string unmodelled_log[$];
+  glj_model_gain gain_stream;
 
   function new(int channels = MAX_CHANNELS, bit acq_enable = 1, bit fll_enable = 1);
     num_channels = channels;
     acq_en = acq_enable;
     fll_en = fll_enable;
     for (int ch = 0; ch < MAX_CHANNELS; ch++) chan[ch] = new(ch, fll_enable);
+    gain_stream = new(channels);
     reset();
   endfunction
 
@@ -56,6 +57,7 @@ class glj_model;
       bank[ch][CH_CODE/4] = RST_CH_CODE;
       chan[ch].reset();
     end
+    gain_stream.reset();
   endfunction
 
   // ==========================================================================
@@ -212,16 +214,21 @@ class glj_model;
     exp.mask = '1;
     exp.error = 0;
     exp.error_care = 1;
+    exp.alternatives = 0;
     if (addr <= GLOBAL_LAST) begin
       case (addr)
         REG_ID: exp.data = ID_VALUE;
         REG_VERSION: exp.data = VERSION_VALUE;
         REG_BUILD: exp.data = (num_channels & 32'h3F) | (32'(acq_en) << 8) | (32'(fll_en) << 9);
         REG_IRQ_STATUS: begin
-          exp.data = irq_predicted();
-          exp.mask = (32'd1 << IRQ_START_REFUSED) | (32'd1 << IRQ_LOCK_LOST);
+          exp.data = irq_predicted() & globals[REG_IRQ_ENABLE];
+          exp.mask = IRQ_PREDICTED;
         end
-        REG_IRQ_RAW, REG_REC_DROPPED: exp.mask = 0;
+        REG_IRQ_RAW: begin
+          exp.data = irq_predicted();
+          exp.mask = IRQ_PREDICTED;
+        end
+        REG_REC_DROPPED: exp.mask = 0;
         default: begin
           if (global_rw(addr, mask)) begin
             exp.data = globals[addr];
@@ -241,9 +248,13 @@ class glj_model;
     case (offset)
       CH_COMMAND: exp.data = 0;
       CH_STATUS: begin
-        exp.data = status_word(ch);
-        exp.mask = 32'h0000_00F7;
-        if (!(chan[ch].state == ST_IDLE || chan[ch].state == ST_LOST)) exp.mask = 32'h0000_00F0;
+        exp.data = chan[ch].status_word();
+        exp.mask = chan[ch].status_mask();
+        foreach (chan[ch].status_steps[k]) begin
+          exp.alt_data[exp.alternatives] = chan[ch].status_steps[k].word;
+          exp.alt_mask[exp.alternatives] = chan[ch].status_steps[k].mask;
+          exp.alternatives++;
+        end
       end
       CH_SAMPLE_INDEX: exp.data = chan[ch].next_index;
       CH_AGC_GAIN, CH_AGC_COUNTS: exp.mask = 0;
@@ -253,8 +264,7 @@ class glj_model;
   endfunction
 
   function int unsigned status_word(int ch);
-    return (32'(chan[ch].state) & 32'h7) | ((chan[ch].gen & 32'hF) << 4)
-        | ((chan[ch].lock_count & 32'hFF) << 8);
+    return chan[ch].status_word();
   endfunction
 
   // ==========================================================================
@@ -273,14 +283,9 @@ class glj_model;
         if (!config_valid(ch)) return 1;
         chan[ch].start_at(chan_cfg(ch), loop_cfg());
       end
+      // Refused in every build of this release
       CMD_START_ACQ: begin
-        if (!acq_en) return 1;
-        if (!(state == ST_IDLE || state == ST_LOST)) return 1;
-        if (!config_valid(ch)) return 1;
-        chan[ch].gen   = (chan[ch].gen + 1) % 16;
-        chan[ch].state = ST_ACQUIRE;
-        unmodelled++;
-        unmodelled_log.push_back($sformatf("ch %0d: acquisition is not modelled", ch));
+        return 1;
       end
       default: begin
         if (state == ST_IDLE) return 1;
@@ -294,7 +299,10 @@ class glj_model;
     int unsigned old_value;
     old_value = globals[REG_AGC_ENABLE];
     for (int ch = 0; ch < num_channels; ch++) begin
-      if (value[ch] && !old_value[ch]) chan[ch].agc.enable(agc_cfg());
+      if (value[ch] && !old_value[ch]) begin
+        chan[ch].agc.enable(agc_cfg());
+        gain_stream.enable(ch);
+      end
       if (!value[ch] && old_value[ch]) chan[ch].agc.disable_loop();
     end
   endfunction
@@ -325,7 +333,17 @@ class glj_model;
   // ==========================================================================
 
   function void sample (int ch, int i, int q);
+    int blocks;
+    blocks = chan[ch].agc.blocks.size();
     chan[ch].sample(i, q, agc_cfg());
+    if (chan[ch].agc.blocks.size() > blocks) gain_stream.block_end(chan[ch].agc.blocks[blocks]);
+  endfunction
+
+  // One clock of the gain stream, with TREADY at the edge
+  function void gain_clock(bit ready);
+    int unsigned next_index[MAX_CHANNELS];
+    for (int ch = 0; ch < MAX_CHANNELS; ch++) next_index[ch] = chan[ch].next_index;
+    gain_stream.clock(ready, next_index);
   endfunction
 
   function int unsigned close_calls();

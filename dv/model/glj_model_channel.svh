@@ -19,6 +19,12 @@ class glj_model_channel;
   bit arm_refuse;
   bit arm_ambiguous;
 
+  // Start sample reached while the arm may not have been in place. The
+  // samples from the start on wait here until the design's event says
+  // whether the channel started.
+  bit arm_pending;
+  cplx_t pending_samples[$];
+
   chan_cfg_t cfg;
   loop_cfg_t loop;
   glj_model_code code;
@@ -31,6 +37,11 @@ class glj_model_channel;
   // Margin reports for decisions taken close to a threshold
   int unsigned close_calls;
   string close_call_log[$];
+  int unsigned run_close_calls;
+
+  // Status values that a read may still see
+  int unsigned status_last;
+  status_step_t status_steps[$];
 
   // ==========================================================================
   // Run state
@@ -93,10 +104,53 @@ class glj_model_channel;
     next_index = 0;
     lock_count = 0;
     armed = 0;
+    arm_pending = 0;
+    pending_samples.delete();
     irq_start_refused = 0;
     irq_lock_lost = 0;
     agc.disable_loop();
     records.delete();
+    run_close_calls = close_calls;
+    status_restart();
+  endfunction
+
+  // ==========================================================================
+  // Status word
+  // ==========================================================================
+
+  function int unsigned status_word();
+    return (32'(state) & 32'h7) | ((gen & 32'hF) << 4) | ((lock_count & 32'hFF) << 8);
+  endfunction
+
+  // Lock count only while running, because its value in idle and lost is open
+  function int unsigned status_mask();
+    if (close_calls != run_close_calls) begin
+      return (state == ST_IDLE || state == ST_LOST) ? STATUS_MASK_STATE_GEN : STATUS_MASK_GEN;
+    end
+    if (state == ST_PULLIN || state == ST_TRACK) return STATUS_MASK_STATE_GEN | STATUS_MASK_LOCK;
+    return STATUS_MASK_STATE_GEN;
+  endfunction
+
+  // A command changes the status on the clock of its write
+  function void status_restart();
+    status_steps.delete();
+    status_last = status_word();
+  endfunction
+
+  // A sample changes it once the design has processed the sample
+  function void status_follow();
+    status_step_t step;
+    if (status_word() != status_last) begin
+      step.index = next_index;
+      step.word  = status_last;
+      step.mask  = status_mask();
+      status_steps.push_back(step);
+      status_last = status_word();
+    end
+    while (status_steps.size() > 0 && next_index - status_steps[0].index > STATUS_WINDOW) begin
+      void'(status_steps.pop_front());
+    end
+    if (status_steps.size() > STATUS_ALTERNATIVES) void'(status_steps.pop_front());
   endfunction
 
   // ==========================================================================
@@ -110,17 +164,12 @@ class glj_model_channel;
     gen = (gen + 1) % 16;
     state = ST_STARTING;
     armed = 1;
+    arm_pending = 0;
+    pending_samples.delete();
     distance = cfg.start_index - next_index;
     arm_refuse = distance >= 32'h8000_0000;
     arm_ambiguous = !arm_refuse && distance < arm_window;
-    if (arm_ambiguous) begin
-      note_close_call($sformatf(
-                      "start index %0d is position %0d samples of index %0d",
-                      cfg.start_index,
-                      arm_window,
-                      next_index
-                      ));
-    end
+    status_restart();
   endfunction
 
   function void stop();
@@ -132,6 +181,9 @@ class glj_model_channel;
     state = ST_IDLE;
     lock_count = 0;
     armed = 0;
+    arm_pending = 0;
+    pending_samples.delete();
+    status_restart();
   endfunction
 
   function void note_close_call(string text);
@@ -172,14 +224,44 @@ class glj_model_channel;
     if (state == ST_STARTING && armed) begin
       if (arm_refuse) begin
         refuse();
+      end else if (index == cfg.start_index && arm_ambiguous) begin
+        armed = 0;
+        arm_pending = 1;
       end else if (index == cfg.start_index) begin
         begin_run();
       end
     end
 
-    if (state == ST_PULLIN || state == ST_TRACK) begin
+    if (arm_pending) begin
+      pending_samples.push_back(c_make(real'(i), real'(q)));
+    end else if (state == ST_PULLIN || state == ST_TRACK) begin
       run_sample(c_make(real'(i), real'(q)));
     end
+    status_follow();
+  endfunction
+
+  // Outcome of an arm that may have come after its start sample, as the
+  // design reported it
+  function void resolve_arm(bit started);
+    int unsigned index_now;
+    if (!arm_pending) return;
+    arm_pending = 0;
+    if (!started) begin
+      refuse();
+      pending_samples.delete();
+      status_restart();
+      return;
+    end
+    index_now  = next_index;
+    next_index = cfg.start_index + 1;
+    begin_run();
+    foreach (pending_samples[k]) begin
+      next_index = cfg.start_index + 32'(k) + 1;
+      if (state == ST_PULLIN || state == ST_TRACK) run_sample(pending_samples[k]);
+    end
+    next_index = index_now;
+    pending_samples.delete();
+    status_restart();
   endfunction
 
   function void refuse();
@@ -198,6 +280,7 @@ class glj_model_channel;
 
     armed = 0;
     state = ST_PULLIN;
+    run_close_calls = close_calls;
     start_index = cfg.start_index;
     rec = new_event(EV_STARTED, start_index, 0);
     rec.made_at = start_index;
@@ -472,9 +555,9 @@ class glj_model_channel;
       seg_last_index.push_back(last_index);
       if (input_peak > interval_peak) interval_peak = input_peak;
       if (seg_phase.size() == loop.interval_n) begin
+        // The interval that ends on the segment losing lock writes no record
         rec = interval_end(seg);
-        if (lock_count == 0) rec.optional = 1;
-        records.push_back(rec);
+        if (lock_count != 0) records.push_back(rec);
         clear_interval();
       end
     end

@@ -72,8 +72,8 @@ localparam int unsigned RST_LOCK_THRESHOLD = 100;
 localparam int unsigned RST_LOCK_CFG = 32'h0400_2040;
 localparam int unsigned RST_FREQ_LOCK_THRESHOLD = 32'h0001_0000;
 localparam int unsigned RST_AGC_SETPOINT = 4818;
-localparam int unsigned RST_AGC_CFG = 32'h0000_000A;
-localparam int unsigned RST_AGC_GAINS = 32'h0000_0100;
+localparam int unsigned RST_AGC_CFG = 32'h0000_0008;
+localparam int unsigned RST_AGC_GAINS = 32'h0000_0060;
 localparam int unsigned RST_AGC_SAT = 32'h00C0_0010;
 localparam int unsigned RST_AGC_LIMITS = 32'h7FFF_8000;
 localparam int unsigned RST_CH_CODE = 32'h0000_0800;
@@ -126,6 +126,15 @@ localparam real PHASE_TOLERANCE = 1.0 / 512.0;
 localparam real FREQ_FLOOR = 2.0;
 localparam real TIME_MARGIN = 1.0e-3;
 
+// Samples of its channel after which a status change must show in CH_STATUS
+localparam int unsigned STATUS_WINDOW = 1024;
+localparam int STATUS_ALTERNATIVES = 4;
+
+// CH_STATUS fields compared by state
+localparam int unsigned STATUS_MASK_STATE_GEN = 32'h0000_00F7;
+localparam int unsigned STATUS_MASK_LOCK = 32'h0000_FF00;
+localparam int unsigned STATUS_MASK_GEN = 32'h0000_00F0;
+
 // Channel states as in CH_STATUS
 typedef enum int {
   ST_IDLE = 0,
@@ -152,6 +161,17 @@ typedef enum int {
 // IRQ causes
 localparam int IRQ_START_REFUSED = 0;
 localparam int IRQ_LOCK_LOST = 1;
+localparam int IRQ_REC_DROPPED = 2;
+localparam int IRQ_GAIN_LATE = 3;
+localparam int IRQ_SATURATION = 4;
+localparam int unsigned IRQ_PREDICTED = (32'd1 << IRQ_START_REFUSED) | (32'd1 << IRQ_LOCK_LOST);
+
+// Earlier CH_STATUS value that a read may still return
+typedef struct {
+  int unsigned index;
+  int unsigned word;
+  int unsigned mask;
+} status_step_t;
 
 // ============================================================================
 // Complex arithmetic
@@ -322,7 +342,6 @@ class glj_exp_record;
   rec_kind_e kind;
   int ch;
   int gen;
-  bit optional;
 
   // Channel index of the sample on which the model produced it
   int unsigned made_at;

@@ -406,7 +406,10 @@ module tb_model;
     rec = m.chan[5].records.pop_front();
     check(rec != null && rec.event_code == EV_START_REFUSED && rec.index == 10 && rec.gen == 3,
           "events: refused start");
-    check(m.apb_read(REG_IRQ_STATUS).data == 32'h1, "events: refused cause");
+    check(m.apb_read(REG_IRQ_RAW).data == 32'h1, "events: refused cause");
+    check(m.apb_read(REG_IRQ_STATUS).data == 32'h0, "events: refused cause masked");
+    write(m, REG_IRQ_ENABLE, 32'h3);
+    check(m.apb_read(REG_IRQ_STATUS).data == 32'h1, "events: refused cause enabled");
     write(m, REG_IRQ_STATUS, 1);
     check(m.apb_read(REG_IRQ_STATUS).data == 32'h0, "events: cause cleared");
 
@@ -441,6 +444,10 @@ module tb_model;
     src = new_source(511);
     src.amplitude = 300.0;
     setpoint = real'(RST_AGC_SETPOINT);
+
+    // Blocks of 1,024 samples and a proportional gain of one, where the level settles within 1/64 dB
+    write(m, REG_AGC_CFG, 32'h0000_000A);
+    write(m, REG_AGC_GAINS, 32'h0000_0100);
     write(m, REG_AGC_ENABLE, 32'h0000_0004);
     seen = 0;
     for (int k = 0; k < 60 * 1024; k++) begin

@@ -241,6 +241,19 @@ package glj_channelizer_pkg;
       full_scale_count = 0;
     endfunction
 
+    // Back to the channel's first sample with no gain applied, so a second
+    // run sees exactly the samples of the first
+    function void rewind();
+      next_model_index = 0;
+      block_base = 0;
+      gain_db = 0.0;
+      pending_gains.delete();
+      applied_gains.delete();
+      gain_events.delete();
+      clear_counts();
+      configure(settings);
+    endfunction
+
     // --------------------------------------------------------------------------
     // Signal
     // --------------------------------------------------------------------------
@@ -541,6 +554,10 @@ package glj_channelizer_pkg;
 
     function void block_reset();
       foreach (channels[channel]) channels[channel].block_reset();
+    endfunction
+
+    function void rewind();
+      foreach (channels[channel]) channels[channel].rewind();
     endfunction
 
     function int unsigned clipped_count(int channel);

@@ -313,7 +313,8 @@ package glj_stim_pkg;
   typedef enum int {
     READY_ALWAYS,
     READY_RANDOM,
-    READY_STALLS
+    READY_STALLS,
+    READY_NEVER
   } glj_ready_e;
 
   // TREADY of a testbench receiver, one value per clock
@@ -340,6 +341,7 @@ package glj_stim_pkg;
     function bit next();
       case (mode)
         READY_ALWAYS: return 1'b1;
+        READY_NEVER:  return 1'b0;
         READY_RANDOM: return stream.chance(probability);
         default: begin
           if (remaining == 0) begin

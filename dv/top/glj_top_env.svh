@@ -9,12 +9,32 @@ class glj_apb_req;
   int unsigned data;
   bit [3:0] strb;
   bit check;
+  longint unsigned not_before;
   bit done;
   bit error;
   int unsigned rdata;
+  longint unsigned done_cycle;
+  int unsigned done_index;
 endclass
 
+class glj_logged_record;
+  logic [127:0] words[$];
+  longint unsigned cycle;
+endclass
+
+// Gain word as first presented on the stream
+typedef struct {
+  longint unsigned cycle;
+  int ch;
+  int unsigned index_low;
+  int unsigned index_high;
+} glj_gain_shown_t;
+
 class glj_top_env;
+  // Clocks by which a register read or a gain word may lag the accepted samples
+  localparam int unsigned INDEX_LAG = 8;
+  localparam int ACCEPT_HISTORY = 64;
+
   virtual glj_top_if vif;
   glj_source_vif sample_vif;
   glj_model model;
@@ -37,11 +57,29 @@ class glj_top_env;
   int unsigned rec_count;
   int unsigned gain_count;
 
+  // Recent acceptance clocks and the largest index lag seen in reads
+  longint unsigned accept_cycles[MAX_CHANNELS][$];
+  int unsigned worst_index_lag;
+
+  // Records of every channel as they arrived
+  bit log_records;
+  glj_logged_record rec_log[MAX_CHANNELS][$];
+
+  // Gain word on the stream
+  bit gain_on_stream;
+  glj_gain_shown_t gain_shown;
+
+  // One sample of a channel injected by a test
+  int inject_channel;
+  longint unsigned inject_at;
+  longint unsigned inject_cycle;
+
   // APB
   glj_apb_req apb_queue[$];
   glj_apb_req apb_now;
   int apb_phase;
   int unsigned apb_wait;
+  bit apb_trace;
 
   // Reset
   glj_apb_req release_access;
@@ -49,6 +87,16 @@ class glj_top_env;
   int unsigned reset_left;
   bit reset_release;
   int unsigned resets;
+  bit reset_poke;
+  bit poke_phase;
+  int unsigned pokes;
+
+  // Ports on the first edge after a reset
+  bit release_sample;
+  bit release_rec_valid;
+  bit release_rec_ready;
+  bit release_gain_valid;
+  bit release_gain_ready;
 
   function new(virtual glj_top_if control_if, glj_source_vif samples, glj_sink_vif gains,
                glj_record_vif records, glj_model reference_model, int unsigned run_seed);
@@ -78,6 +126,16 @@ class glj_top_env;
     reset_left = 0;
     reset_release = 0;
     resets = 0;
+    reset_poke = 0;
+    poke_phase = 0;
+    pokes = 0;
+    apb_trace = $test$plusargs("apb_trace");
+    worst_index_lag = 0;
+    log_records = 0;
+    gain_on_stream = 0;
+    inject_channel = -1;
+    inject_at = 0;
+    inject_cycle = 0;
   endfunction
 
   function void apb_fail(string text);
@@ -91,12 +149,13 @@ class glj_top_env;
   // ==========================================================================
 
   function void order(glj_order_e channel_order, bit [MAX_CHANNELS-1:0] channels, real rate = 1.0,
-                      int run_low = 64, int run_high = 4096);
+                      int run_low = 64, int run_high = 4096, longint unsigned order_seed = 0);
     if (channels == '0) begin
       driver.enable = 0;
       return;
     end
-    driver.interleaver = new(channel_order, rate, 64'(seed) + cycles, channels);
+    driver.interleaver =
+        new(channel_order, rate, (order_seed != 0) ? order_seed : 64'(seed) + cycles, channels);
     driver.interleaver.run_low = run_low;
     driver.interleaver.run_high = run_high;
     driver.enable = channels != '0;
@@ -133,9 +192,17 @@ class glj_top_env;
       resets++;
       model.reset();
       sb.flush();
+      gain_on_stream = 0;
       apb_phase = 0;
       if (apb_now != null) apb_fail($sformatf("access to 0x%03x cut by reset", apb_now.addr));
       apb_now = null;
+    end
+    if (rst_seen && in_reset) begin
+      release_sample = driver.presented && sample_vif.source_cb.tready;
+      release_rec_valid = rec_acceptor.vif.monitor_cb.tvalid;
+      release_rec_ready = rec_acceptor.vif.monitor_cb.tready;
+      release_gain_valid = gain_acceptor.vif.monitor_cb.tvalid;
+      release_gain_ready = gain_acceptor.vif.monitor_cb.tready;
     end
     if (rst_seen) in_reset = 0;
 
@@ -143,6 +210,7 @@ class glj_top_env;
     if (rst_seen) begin
       observe_sample();
       observe_gain();
+      model.gain_clock(gain_acceptor.vif.monitor_cb.tready);
       observe_records();
     end
     if (!rst_seen) begin
@@ -153,6 +221,13 @@ class glj_top_env;
 
     drive_apb(rst_seen);
     drive_reset();
+    if (inject_channel >= 0 && !driver.presented && cycles >= inject_at) begin
+      driver.presented_sample = channelizer.peek_next(inject_channel);
+      driver.presented_channel = inject_channel;
+      driver.presented = 1;
+      inject_channel = -1;
+      inject_cycle = cycles;
+    end
     driver.drive();
     gain_acceptor.drive();
     rec_acceptor.drive();
@@ -171,18 +246,45 @@ class glj_top_env;
     if (block_index(ch) != model.chan[ch].next_index) begin
       $fatal(1, "env: ch %0d index %0d, model %0d", ch, block_index(ch), model.chan[ch].next_index);
     end
+    accept_cycles[ch].push_back(cycles);
+    if (accept_cycles[ch].size() > ACCEPT_HISTORY) void'(accept_cycles[ch].pop_front());
     accepted++;
+  endfunction
+
+  // Samples of a channel accepted in the last clocks, this edge included
+  function int unsigned recent_samples(int ch, int unsigned clocks);
+    int unsigned count;
+    count = 0;
+    foreach (accept_cycles[ch][k]) begin
+      if (accept_cycles[ch][k] + longint'(clocks) > cycles) count++;
+    end
+    return count;
   endfunction
 
   function void observe_gain();
     glj_gain_word_t word;
     int words;
+    int ch;
+
+    // First clock of a word on the stream
+    if (gain_acceptor.vif.monitor_cb.tvalid && !gain_on_stream) begin
+      ch = int'(gain_acceptor.vif.monitor_cb.tuser);
+      gain_shown.cycle = cycles;
+      gain_shown.ch = ch;
+      gain_shown.index_high = model.chan[ch].next_index;
+      gain_shown.index_low = gain_shown.index_high - recent_samples(ch, INDEX_LAG);
+    end
+    gain_on_stream = gain_acceptor.vif.monitor_cb.tvalid;
+
     words = gain_acceptor.words.size();
     gain_acceptor.observe(longint'(cycles));
     if (gain_acceptor.words.size() == words) return;
+    gain_on_stream = 0;
     word = gain_acceptor.words[words];
     sb.applied(word.channel, 32'(word.apply_field), 32'(word.next_index), 32'(word.effect_index));
+    sb.gain_shown(gain_shown.index_low, gain_shown.index_high);
     sb.gain(word.channel, int'(signed'(word.gain)), 32'(word.apply_field), 32'(word.next_index));
+    sb.gain_presented(word.channel, 32'(word.apply_field));
     gain_count++;
   endfunction
 
@@ -193,6 +295,13 @@ class glj_top_env;
     while (rec_acceptor.records.size() > 0) begin
       rec = rec_acceptor.records.pop_front();
       ch  = int'(rec.words[0][123:119]);
+      if (log_records) begin
+        glj_logged_record logged;
+        logged = new();
+        logged.words = rec.words;
+        logged.cycle = cycles;
+        rec_log[ch].push_back(logged);
+      end
       sb.record(rec.words, model.chan[ch].next_index);
       rec_count++;
     end
@@ -218,7 +327,15 @@ class glj_top_env;
     apb_expect_t exp;
     req.error = vif.pslverr;
     req.rdata = vif.prdata;
-    req.done  = 1;
+    req.done = 1;
+    req.done_cycle = cycles;
+    if (req.addr >= BANK_BASE) begin
+      req.done_index = model.chan[((req.addr-BANK_BASE)/BANK_STRIDE)%MAX_CHANNELS].next_index;
+    end
+    if (apb_trace) begin
+      $display("apb %0d: %s 0x%03x data 0x%08x pslverr %0d", cycles, req.write ? "write" : "read",
+               req.addr, req.write ? req.data : req.rdata, req.error);
+    end
     if (req.write) begin
       exp_error = model.apb_write(req.addr, req.data, req.strb);
       if (req.check && req.error != exp_error) begin
@@ -241,7 +358,7 @@ class glj_top_env;
         apb_fail($sformatf(
                  "read of 0x%03x: PSLVERR %0d, expected %0d", req.addr, req.error, exp.error));
       end
-      if (req.check && ((req.rdata ^ exp.data) & exp.mask) != 0) begin
+      if (req.check && !read_matches(req, exp)) begin
         apb_fail($sformatf(
                  "read of 0x%03x: 0x%08x, expected 0x%08x under mask 0x%08x",
                  req.addr,
@@ -253,7 +370,46 @@ class glj_top_env;
     end
   endfunction
 
+  // An earlier status value and a sample index a few clocks behind also match
+  function bit read_matches(glj_apb_req req, apb_expect_t exp);
+    int ch;
+    int unsigned lag;
+    if (((req.rdata ^ exp.data) & exp.mask) == 0) return 1;
+    for (int k = 0; k < exp.alternatives; k++) begin
+      if (((req.rdata ^ exp.alt_data[k]) & exp.alt_mask[k]) == 0) return 1;
+    end
+    if (req.addr >= BANK_BASE && (req.addr - BANK_BASE) % BANK_STRIDE == CH_SAMPLE_INDEX) begin
+      ch  = int'((req.addr - BANK_BASE) / BANK_STRIDE);
+      lag = exp.data - req.rdata;
+      if (lag <= recent_samples(ch, INDEX_LAG)) begin
+        if (lag > worst_index_lag) worst_index_lag = lag;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // APB traffic while the block is in reset, which must not complete
+  function void poke_in_reset();
+    poke_phase = !poke_phase;
+    vif.psel <= 1'b1;
+    vif.penable <= poke_phase;
+    vif.pwrite <= 1'b1;
+    vif.paddr <= 12'(REG_IRQ_ENABLE);
+    vif.pwdata <= MASK_IRQ;
+    vif.pstrb <= 4'hF;
+    pokes++;
+  endfunction
+
   function void drive_apb(bit rst_seen);
+    if (reset_poke && reset_left > 0) begin
+      poke_in_reset();
+      return;
+    end
+    if (reset_poke && reset_release) begin
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+    end
     case (apb_phase)
       2: begin
         if (rst_seen && vif.pready) begin
@@ -280,7 +436,7 @@ class glj_top_env;
       apb_now = release_access;
       release_access = null;
     end else if (apb_phase == 0 && apb_queue.size() > 0 && rst_seen && reset_left == 0
-                 && !reset_release) begin
+                 && !reset_release && apb_queue[0].not_before <= cycles) begin
       apb_now = apb_queue.pop_front();
     end
     if (apb_phase == 0 && apb_now != null) begin
@@ -310,6 +466,25 @@ class glj_top_env;
   task apb(glj_apb_req req);
     apb_queue.push_back(req);
     while (!req.done) @(sample_vif.source_cb);
+  endtask
+
+  // Queued without waiting, so that accesses run back to back
+  function glj_apb_req post(bit write, int unsigned addr, int unsigned data = 0, bit check = 1,
+                            longint unsigned not_before = 0);
+    glj_apb_req req;
+    req = new();
+    req.write = write;
+    req.addr = addr;
+    req.data = data;
+    req.strb = 4'hF;
+    req.check = check;
+    req.not_before = not_before;
+    apb_queue.push_back(req);
+    return req;
+  endfunction
+
+  task apb_drain();
+    while (apb_queue.size() > 0 || apb_now != null) @(sample_vif.source_cb);
   endtask
 
   task write(int unsigned addr, int unsigned data, bit [3:0] strb = 4'hF, bit check = 1);

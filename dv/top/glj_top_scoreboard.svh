@@ -93,6 +93,9 @@ endclass
 // ============================================================================
 
 class glj_top_scoreboard;
+  localparam int unsigned HALF_INDEX = 32'h8000_0000;
+  localparam int unsigned LATE_AMBIGUITY = 64;
+
   glj_model model;
   int unsigned seed;
 
@@ -102,8 +105,8 @@ class glj_top_scoreboard;
   int unsigned track_matched;
   int unsigned track_per_ch[MAX_CHANNELS];
   int unsigned events_matched;
-  int unsigned optional_skipped;
   int unsigned stale_dropped;
+  int unsigned arms_resolved;
   bit allow_drops;
   int unsigned dropped;
   int unsigned gain_matched;
@@ -115,6 +118,9 @@ class glj_top_scoreboard;
   real worst_mag;
   real worst_gain;
 
+  // Set while records are tried against several expectations
+  bit probing;
+
   // Gain word state per channel
   int next_block[MAX_CHANNELS];
   int anchor_block[MAX_CHANNELS];
@@ -124,6 +130,16 @@ class glj_top_scoreboard;
   int unsigned late_count[MAX_CHANNELS];
   int unsigned replaced_count[MAX_CHANNELS];
 
+  // Blocks whose words arrived, in order, and the last word's classification
+  int unsigned word_blocks[MAX_CHANNELS][$];
+  bit word_lates[MAX_CHANNELS][$];
+  bit word_matched;
+  bit word_late;
+
+  // Channel's next index when the word now arriving was first presented
+  int unsigned shown_low;
+  int unsigned shown_high;
+
   function new(glj_model reference_model, int unsigned run_seed);
     model  = reference_model;
     seed   = run_seed;
@@ -131,7 +147,11 @@ class glj_top_scoreboard;
     if (!$value$plusargs("print_limit=%d", print_limit)) print_limit = 20;
     first_error = "";
     allow_drops = 0;
+    probing = 0;
     dropped = 0;
+    arms_resolved = 0;
+    word_matched = 0;
+    word_late = 0;
     foreach (track_per_ch[ch]) track_per_ch[ch] = 0;
     flush();
   endfunction
@@ -152,6 +172,8 @@ class glj_top_scoreboard;
       last_gain[ch] = 0;
       late_count[ch] = 0;
       replaced_count[ch] = 0;
+      word_blocks[ch].delete();
+      word_lates[ch].delete();
     end
   endfunction
 
@@ -163,6 +185,8 @@ class glj_top_scoreboard;
     anchor_integrator[ch] = 0.0;
     late_count[ch] = 0;
     replaced_count[ch] = 0;
+    word_blocks[ch].delete();
+    word_lates[ch].delete();
   endfunction
 
   // ==========================================================================
@@ -186,7 +210,7 @@ class glj_top_scoreboard;
 
     // Magnitude
     mag_tol = mag_tolerance(exp.prompt_mag);
-    if (abs_real(real'(got.prompt_mag) - exp.prompt_mag) > worst_mag) begin
+    if (!probing && abs_real(real'(got.prompt_mag) - exp.prompt_mag) > worst_mag) begin
       worst_mag = abs_real(real'(got.prompt_mag) - exp.prompt_mag);
     end
     if (abs_real(real'(got.prompt_mag) - clamp(exp.prompt_mag, 0.0, MAG_MAX)) > mag_tol) begin
@@ -195,7 +219,7 @@ class glj_top_scoreboard;
 
     // Frequency
     freq_tol = freq_tolerance(int'(exp.segments)) * REC_FREQ_SCALE;
-    if (abs_real(real'(got.freq) - exp.freq) > worst_freq) begin
+    if (!probing && abs_real(real'(got.freq) - exp.freq) > worst_freq) begin
       worst_freq = abs_real(real'(got.freq) - exp.freq);
     end
     if (abs_real(real'(got.freq) - exp.freq) > freq_tol) diff = {diff, " frequency"};
@@ -216,7 +240,7 @@ class glj_top_scoreboard;
     // Code phase on the circle of the period
     phase_got = real'(got.code_phase) / PHASE_SCALE;
     distance  = circular_distance(phase_got, phase_exp, real'(exp.period));
-    if (distance > worst_phase) worst_phase = distance;
+    if (!probing && distance > worst_phase) worst_phase = distance;
     if (distance > PHASE_TOLERANCE) diff = {diff, " code phase"};
     return diff;
   endfunction
@@ -270,6 +294,14 @@ class glj_top_scoreboard;
       return;
     end
 
+    // A start that the model could not decide is settled by the design's event
+    if (got.kind == KIND_EVENT && (got.event_code == EV_STARTED
+        || got.event_code == EV_START_REFUSED) && model.chan[ch].arm_pending
+        && got.gen == int'(model.chan[ch].gen)) begin
+      model.chan[ch].resolve_arm(got.event_code == EV_STARTED);
+      arms_resolved++;
+    end
+
     // Stopped event: the stopped run's unwritten records are dropped
     if (got.kind == KIND_EVENT && got.event_code == EV_STOPPED) begin
       stop_pos = -1;
@@ -287,33 +319,27 @@ class glj_top_scoreboard;
       stop_made = model.chan[ch].records[stop_pos].made_at;
       for (int k = 0; k < stop_pos; k++) begin
         exp = model.chan[ch].records.pop_front();
-        if (!exp.optional && exp.made_at + stop_window() < stop_made) begin
+        if (exp.made_at + stop_window() < stop_made) begin
           fail($sformatf("ch %0d: missing %s before the stop", ch, exp.describe()));
         end
         stale_dropped++;
       end
     end
 
-    // Optional records the block did not write
-    while (model.chan[ch].records.size() > 1 && model.chan[ch].records[0].optional && compare(
-        model.chan[ch].records[0], got
-    ) != "") begin
-      void'(model.chan[ch].records.pop_front());
-      optional_skipped++;
-    end
-
     // Records dropped whole by a full record FIFO
+    probing = 1;
     if (allow_drops) begin
       foreach (model.chan[ch].records[k]) begin
         if (compare(model.chan[ch].records[k], got) == "") begin
           repeat (k) begin
-            exp = model.chan[ch].records.pop_front();
-            if (!exp.optional) dropped++;
+            void'(model.chan[ch].records.pop_front());
+            dropped++;
           end
           break;
         end
       end
     end
+    probing = 0;
 
     if (model.chan[ch].records.size() == 0) begin
       fail($sformatf("ch %0d: unexpected %s at index %0d", ch, got.describe(), index_now));
@@ -343,10 +369,15 @@ class glj_top_scoreboard;
   // Records left over once the block has drained
   function void drained();
     for (int ch = 0; ch < model.num_channels; ch++) begin
+      if (model.chan[ch].arm_pending) begin
+        fail($sformatf(
+             "ch %0d: start at %0d neither reported started nor refused",
+             ch,
+             model.chan[ch].cfg.start_index
+             ));
+      end
       foreach (model.chan[ch].records[k]) begin
-        if (!model.chan[ch].records[k].optional) begin
-          fail($sformatf("ch %0d: missing %s", ch, model.chan[ch].records[k].describe()));
-        end
+        fail($sformatf("ch %0d: missing %s", ch, model.chan[ch].records[k].describe()));
       end
     end
   endfunction
@@ -380,6 +411,7 @@ class glj_top_scoreboard;
     glj_agc_block blocks[$];
     int found;
     int best;
+    int newest;
     real best_error;
     real predicted;
     real integrator;
@@ -388,6 +420,7 @@ class glj_top_scoreboard;
     int unsigned arrived;
 
     blocks = model.chan[ch].agc.blocks;
+    word_matched = 0;
     if (next_block[ch] >= blocks.size()) begin
       fail($sformatf(
            "ch %0d: gain word %0d for index %0d with no block ended", ch, gain_word, word_index));
@@ -400,11 +433,20 @@ class glj_top_scoreboard;
       if (blocks[b].apply_index == word_index) found = b;
     end
 
-    // Late: re-stamped to the head index plus the lead
+    // Late: re-stamped to the head index plus the lead. The pending word is
+    // the newest block's, or the one before when the newest ended just
+    // before the word was presented.
     if (found < 0) begin
       best = -1;
       best_error = 1.0e30;
+      newest = -1;
       for (int b = next_block[ch]; b < blocks.size(); b++) begin
+        if (shown_high - blocks[b].last_index - 1 < HALF_INDEX) newest = b;
+      end
+      for (int b = next_block[ch]; b < blocks.size(); b++) begin
+        if (b != newest && !(b == newest - 1
+            && shown_low - blocks[newest].last_index - 1 < LATE_AMBIGUITY))
+          continue;
         arrived = (word_index - GAIN_LEAD - blocks[b].last_index) & (INDEX_FIELD - 1);
         if (arrived < GAIN_LEAD || arrived > ((next_index - blocks[b].last_index) & (INDEX_FIELD - 1)))
           continue;
@@ -428,6 +470,10 @@ class glj_top_scoreboard;
       late_count[ch]++;
       gain_late++;
     end
+    word_matched = 1;
+    word_late = (blocks[found].apply_index != word_index);
+    word_blocks[ch].push_back(32'(found));
+    word_lates[ch].push_back(word_late);
 
     replaced_count[ch] += found - next_block[ch];
     gain_replaced += found - next_block[ch];
@@ -460,6 +506,39 @@ class glj_top_scoreboard;
     next_block[ch] = found + 1;
     last_gain[ch] = gain_word;
     gain_matched++;
+  endfunction
+
+  // Next index of the channel when the word was first presented, known to
+  // within the clocks of index lag
+  function void gain_shown(int unsigned index_low, int unsigned index_high);
+    shown_low  = index_low;
+    shown_high = index_high;
+  endfunction
+
+  // Re-stamping against that index
+  function void gain_presented(int ch, int unsigned word_index);
+    int unsigned span;
+    int unsigned index_low;
+    if (!word_matched) return;
+    index_low = shown_low;
+    span = shown_high - shown_low;
+    if (word_late && ((word_index - GAIN_LEAD - index_low) & (INDEX_FIELD - 1)) > span) begin
+      fail($sformatf(
+           "ch %0d: late word re-stamped to %0d, next index %0d to %0d when presented",
+           ch,
+           word_index,
+           shown_low,
+           shown_high
+           ));
+    end
+    if (!word_late && ((index_low - word_index) & (INDEX_FIELD - 1)) < INDEX_FIELD / 2) begin
+      fail($sformatf(
+           "ch %0d: word for %0d presented at next index %0d without re-stamping",
+           ch,
+           word_index,
+           index_low
+           ));
+    end
   endfunction
 
   // The channelizer's apply index against the rule

@@ -16,6 +16,7 @@ package glj_top_tb_pkg;
   `include "glj_top_scoreboard.svh"
   `include "glj_top_env.svh"
   `include "glj_top_tests.svh"
+  `include "glj_top_ctrl_tests.svh"
 
 endpackage
 /* verilator lint_on DECLFILENAME */

@@ -240,7 +240,7 @@ class glj_top_tests;
     env.write(bank(ch, CH_COMMAND), CMD_STOP);
     env.write(bank(ch, CH_COMMAND), CMD_START_AT);
     env.write(bank(ch, CH_COMMAND), CMD_START_AT | CMD_STOP);
-    if (!model.acq_en) env.write(bank(ch, CH_COMMAND), CMD_START_ACQ);
+    env.write(bank(ch, CH_COMMAND), CMD_START_ACQ);
     setup();
 
     // Large initial offset for the frequency loop
@@ -551,7 +551,7 @@ class glj_top_tests;
   // Dispatch
   // ==========================================================================
 
-  task run(string name);
+  virtual task run(string name);
     if (!polys.load(POLY_FILE)) begin
       error($sformatf("cannot read %s", POLY_FILE));
       return;

@@ -11,7 +11,8 @@ model_FILES := dv/model/files.f dv/model/tb_model.sv
 model_TIMEOUT := 300
 
 # Functional tests against the model, default build
-TOP_TESTS := one_channel all_channels same_channel period_wrap agc_run backpressure reset_mid
+TOP_TESTS := one_channel all_channels same_channel period_wrap agc_run backpressure reset_mid \
+  reprogram reset_all start_arm restarts apb_reads gain_backpressure rec_overflow irq
 
 define top_test
 TESTS += top_$(1)
