@@ -325,8 +325,8 @@ class glj_top_env;
   function void apb_complete(glj_apb_req req);
     bit exp_error;
     apb_expect_t exp;
-    req.error = vif.pslverr;
-    req.rdata = vif.prdata;
+    req.error = vif.response_cb.pslverr;
+    req.rdata = vif.response_cb.prdata;
     req.done = 1;
     req.done_cycle = cycles;
     if (req.addr >= BANK_BASE) begin
@@ -412,7 +412,7 @@ class glj_top_env;
     end
     case (apb_phase)
       2: begin
-        if (rst_seen && vif.pready) begin
+        if (rst_seen && vif.response_cb.pready) begin
           apb_complete(apb_now);
           apb_now   = null;
           apb_phase = 0;

@@ -23,4 +23,10 @@ interface glj_top_if (
 
   logic o_irq;
 
+  // APB responses as they stood before the edge that completes the access,
+  // since the block updates its state on that same edge
+  clocking response_cb @(posedge i_clk);
+    input pready, pslverr, prdata, o_irq;
+  endclocking
+
 endinterface
