@@ -28,12 +28,14 @@ help:
 	@echo "make test-NAME     one test, for example test-common_fifo"
 	@echo "make elab          Yosys structural checks, every shipped build"
 	@echo "make synth         OpenROAD synthesis and floorplan, every shipped build"
-	@echo "make ci            lint, test and elab in that order"
+	@echo "make mutants       planted-fault runs of dv/mutants/mutants.tsv"
+	@echo "make ci            lint, test, elab and mutants in that order"
 
 ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
+	$(MAKE) mutants
 
 clean:
 	rm -rf build/lint build/test build/elab build/synth
@@ -132,11 +134,7 @@ endef
 $(foreach build,$(BUILDS),$(eval $(call elab_rules,$(build))))
 
 elab:
-ifneq ($(wildcard $(TOP_FLIST)),)
 	@$(MAKE) --no-print-directory $(addprefix elab-,$(BUILDS))
-else
-	@echo "skip  elab ($(TOP_FLIST) not present)"
-endif
 
 # ============================================================================
 # Synthesis and floorplan
@@ -170,3 +168,17 @@ $(foreach build,$(BUILDS),$(eval $(call synth_rules,$(build))))
 
 synth:
 	@$(MAKE) --no-print-directory $(addprefix synth-,$(BUILDS))
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+.PHONY: mutants
+mutants:
+	@scripts/mutants_run.sh
+
+# ============================================================================
+# Accuracy runs, outside the per-landing checks
+# ============================================================================
+
+include dv/accuracy/accuracy.mk

@@ -74,12 +74,8 @@ lint_design mult_unsigned "$common_flist" glj_mult A_W=18 B_W=12 SIGNED=0
 # Top level, each shipped build
 # ============================================================================
 
-if [[ -f $top_flist ]]; then
-  lint_design top_default "$top_flist" "$top"
-  lint_design top_acq0_fll0 "$top_flist" "$top" ACQ_EN=0 FLL_EN=0
-else
-  echo "skip  top level ($top_flist not present)"
-fi
+lint_design top_default "$top_flist" "$top"
+lint_design top_acq0_fll0 "$top_flist" "$top" ACQ_EN=0 FLL_EN=0
 
 if [[ $failures -ne 0 ]]; then
   echo "lint: $failures check(s) failed"

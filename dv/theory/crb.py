@@ -137,6 +137,33 @@ def freq_crb_hz(ecn0_db, segments, gain_db=0.0):
     return math.sqrt(omega_var) / (2 * math.pi * segment_s)
 
 
+def prompt_isi_power():
+    """Power of the neighbouring chips at a chip centre, relative to one chip."""
+    lags = np.arange(1, ISI_SPAN_CHIPS + 1)
+    return 2 * float(np.sum(rrc(lags) ** 2))
+
+
+def segment_snr(ecn0_db, residual_hz=0.0):
+    """SNR of one segment's prompt sum, with the loss of a residual rotation.
+
+    Each chip contributes its prompt sample, of power p(0)^2 Ec/N0 against
+    noise that is white at chip spacing, plus the neighbouring chips' pulse
+    tails, which the code decorrelates like noise.
+    """
+    ecn0 = 10 ** (ecn0_db / 10)
+    peak = rrc(0.0)
+    turns = residual_hz * SEGMENT_CHIPS / CHIP_RATE_HZ
+    loss = np.sinc(turns) ** 2
+    return SEGMENT_CHIPS * peak ** 2 * ecn0 * loss / (1 + prompt_isi_power() * ecn0)
+
+
+def freq_crb_segments_hz(snr, segments):
+    """Tone-frequency CRB for one complex sample per segment at a given SNR."""
+    omega_var = 6.0 / (np.asarray(snr, dtype=float) * segments * (segments ** 2 - 1))
+    segment_s = SEGMENT_CHIPS / CHIP_RATE_HZ
+    return np.sqrt(omega_var) / (2 * math.pi * segment_s)
+
+
 # ============================================================================
 # Code phase
 # ============================================================================

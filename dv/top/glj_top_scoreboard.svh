@@ -228,10 +228,11 @@ class glj_top_scoreboard;
     phase_exp = exp.code_phase;
     ref_exp   = exp.ref_index;
     if (got.ref_index != ref_exp) begin
+      // The code phase advances half a chip per sample
       if (got.ref_index == ref_exp + 1 && exp.ref_time > 1.0 - TIME_MARGIN) begin
-        phase_exp = mod_real(phase_exp - 0.5, real'(exp.period));
-      end else if (got.ref_index == ref_exp - 1 && exp.ref_time < TIME_MARGIN) begin
         phase_exp = mod_real(phase_exp + 0.5, real'(exp.period));
+      end else if (got.ref_index == ref_exp - 1 && exp.ref_time < TIME_MARGIN) begin
+        phase_exp = mod_real(phase_exp - 0.5, real'(exp.period));
       end else begin
         diff = {diff, " reference_model index"};
       end
