@@ -12,9 +12,10 @@ The head (``glj_head``) is the first stage of the sample pipeline. It owns
 every per-channel fact that decides whether a sample is processed: the sample
 index, the run mode, the generation and the armed start, all in reset flops.
 The control block (``glj_ctrl``) owns the APB registers, the control copy of
-the configuration, the channel states, the start sequence, the record FIFO
-and the interrupt. ``glj_top`` only wires the units together. Register
-addresses, fields and codes are in ``glj_reg_pkg``.
+the configuration, the channel states, the start sequence, the acquisition
+queue and handoff, the record FIFO and the interrupt. ``glj_top`` wires the
+units together and holds the jump engine's arbiter. Register addresses,
+fields and codes are in ``glj_reg_pkg``.
 
 1. Head
 =======
@@ -27,8 +28,13 @@ next clock, the head clock. On the head clock the channel's index is read,
 attached to the sample and incremented. If a start is armed for the channel,
 the sample starts it when its index equals the armed index and refuses it
 when the armed index minus the sample index, modulo 2^32, is 2^31 or more.
-Either outcome consumes the arm and produces one ``o_start_event``. A start
-takes the run mode and generation of the arm from that sample on. A stop sets
+Either outcome consumes the arm and produces one ``o_start_event``. An arm
+with ``next_sample`` set starts the channel on its next sample whatever the
+index and is never refused. Its start event carries the index of that
+sample. A start takes the run mode and generation of the arm from that
+sample on. An arm may be taken while the channel runs in acquire, which is
+how a handoff starts the channel in pull-in. The AGC enable is independent of
+the run mode, so a handoff leaves the AGC running. A stop sets
 the run mode to off, clears any arm and takes the new generation. The
 sideband bits are derived from the run mode after the start decision
 (``active`` for any mode but off, ``acq`` for acquire).
@@ -67,7 +73,7 @@ that is already armed. An assertion checks it.
 2.1 Structure
 -------------
 
-The control block is split into three modules, listed below.
+The control block is split into five modules, listed below.
 
 .. list-table:: Control modules
    :header-rows: 1
@@ -75,13 +81,23 @@ The control block is split into three modules, listed below.
    * - Module
      - Contents
    * - ``glj_ctrl``
-     - APB decode, registers, control copy, channel states, stops, mode
-       entries, track notes, drop counter and interrupt
+     - Channel states, stops, re-acquisition, mode entries, track notes,
+       drop counter and interrupt
+   * - ``glj_ctrl_regs``
+     - APB decode and checks, global registers, control copy and the
+       configuration outputs
    * - ``glj_ctrl_load``
-     - Jump queue, jump request and response, pipeline copy load and arm
+     - Start queue, jump request and response, pipeline copy load and arm
+   * - ``glj_ctrl_acq``
+     - Acquisition queue, search commands, result decode, attempt counts and
+       handoff arithmetic (only with ``ACQ_EN = 1``)
    * - ``glj_ctrl_rec``
      - Per-source record queues, round-robin arbiter, generation and fit
        checks, record FIFO
+
+The control copy is held as one register per channel, not as one array, so
+synthesis keeps it in flops instead of inferring a memory above the flop
+limit.
 
 2.2 APB access
 --------------
@@ -90,10 +106,11 @@ Every access takes two clocks. On the setup clock the address is decoded,
 the static checks are made and read data is registered, so ``prdata`` is
 stable through the access clock. The static checks are an unmapped or
 unaligned address, a write with ``pstrb`` other than all ones, a write to a
-read-only register, a malformed command and a START_AT with an invalid
-configuration (interface section 9.3). On the access clock the state checks
-use the channel state of that clock: configuration writes and START_AT need
-idle or lost, STOP needs any state but idle. A refused write has no effect.
+read-only register, a malformed command, a START_AT with an invalid
+configuration and a START_ACQ with an invalid configuration or window or in a
+build without acquisition (interface section 9.3). On the access clock the
+state checks use the channel state of that clock: configuration writes,
+START_AT and START_ACQ need idle or lost, STOP needs any state but idle. A refused write has no effect.
 ``pready`` equals ``i_rst_n``.
 
 The rules below refine the interface where it leaves a choice.
@@ -107,10 +124,13 @@ The rules below refine the interface where it leaves a choice.
      - Unmapped, PSLVERR, read data zero
    * - Channel bank of a channel at or above ``NUM_CHANNELS``
      - Unmapped
-   * - CH_COMMAND value other than 1 or 4 (reserved bits included)
+   * - CH_COMMAND value other than 1, 2 or 4 (reserved bits included)
      - PSLVERR
-   * - START_ACQ in any build
-     - PSLVERR, because acquisition is not integrated yet
+   * - START_ACQ with ``ACQ_EN = 0``
+     - PSLVERR, even with a valid configuration
+   * - ACQ_CFG, ACQ_THRESHOLD, ACQ_TIMEOUT and CH_ACQ_WINDOW with
+       ``ACQ_EN = 0``
+     - Mapped and writable, without effect
    * - IRQ_STATUS read
      - Pending causes masked by IRQ_ENABLE
    * - IRQ_RAW read
@@ -142,6 +162,31 @@ channel on the same clock, which is then ignored.
      - Starting
      - +1
      - Jump queued, lock count cleared
+   * - Idle, lost
+     - START_ACQ accepted
+     - Acquire
+     - +1
+     - Acquisition start queued, lock count cleared
+   * - Acquire
+     - Start event
+     - Acquire
+     - Same
+     - Started record, channel joins the acquisition queue
+   * - Acquire
+     - Result, detected
+     - Starting
+     - Same
+     - Acquisition record, done cause, handoff
+   * - Acquire
+     - Result, missed or aborted, retries left
+     - Acquire
+     - Same
+     - Acquisition record, channel joins the queue again
+   * - Acquire
+     - Result, missed or aborted, no retry left
+     - Lost
+     - +1
+     - Stop, acquisition record, failed cause
    * - Starting
      - Start event, started
      - Pull-in
@@ -151,7 +196,7 @@ channel on the same clock, which is then ignored.
      - Start event, refused
      - Idle
      - Same
-     - Start-refused record and cause
+     - Start-refused record and cause, and a stop after a handoff
    * - Pull-in
      - Lock count at or above LOCK_TRACK
      - Track
@@ -172,22 +217,39 @@ channel on the same clock, which is then ignored.
      - Idle
      - +1
      - Stop, stopped record
+   * - Lost, AUTO_REACQUIRE set
+     - Re-acquisition
+     - Acquire
+     - +1
+     - As START_ACQ
 
-Start events, lock reports and interval results are used only when their
+An aborted result also raises the capture-aborted cause. Start events, lock
+reports, interval results and acquisition results are used only when their
 generation equals the channel's generation and the channel is in the state
-that expects them. Everything else is dropped silently.
+that expects them. An acquisition result must also belong to the command
+that was sent for the channel. Everything else is dropped silently.
+
+A channel that enters lost while AUTO_REACQUIRE is set is marked for
+re-acquisition. The configuration of the lowest marked channel is checked
+into a register, and on the next clock the channel is started as by
+START_ACQ. Neither clock may carry an APB write, so the configuration that
+was checked is the one the start loads. A channel whose configuration is no
+longer valid is unmarked and stays lost. A command to the channel also
+unmarks it.
 
 Stops to the head leave through a per-channel pending mask, lowest channel
 first, one per clock, so a STOP and a lock loss on one clock both reach the
 head. A channel's arm waits until its own stop has left.
 
-2.4 START_AT sequence
----------------------
+2.4 Start sequence
+------------------
 
-An accepted START_AT places the channel in the jump queue, which holds each
-channel at most once and serves commands in order. A STOP leaves the entry in
-place and marks it void, and a later START_AT of the channel reuses it, so
-the queue cannot overflow. The loader serves one channel at a time:
+An accepted START_AT or START_ACQ, and a re-acquisition, place the channel
+in the start queue, which holds each channel at most once and serves starts
+in order. A STOP leaves the entry in place and marks it void, and a later
+start of the channel reuses it, so the queue cannot overflow. A handoff from
+``glj_ctrl_acq`` goes ahead of the queue. The loader serves one channel at a
+time. For START_AT:
 
 1. The request to ``glj_jump`` is built from the control copy, with the first
    chip c_1 = CH_START_CHIP + (CH_START_FRAC != 0), and zero when that equals
@@ -202,8 +264,16 @@ the queue cannot overflow. The loader serves one channel at a time:
 4. The arm {channel, generation, RUN_TRACK, CH_START_INDEX} follows the last
    field by one clock.
 
+An acquisition start needs no jump, because the LFSR states of chip 0 are
+the seeds. The loader writes the same ten fields with CFG_START_CHIP and
+CFG_START_OFFSET zero, then the seeds as CFG_START_LFSR_I and
+CFG_START_LFSR_Q, and arms {channel, generation, RUN_ACQ, next sample}. A
+handoff runs the START_AT sequence with the index, chip and fraction of the
+handoff in place of CH_START_INDEX, CH_START_CHIP and CH_START_FRAC. It
+rewrites the configuration fields with the values they already hold.
+
 Configuration registers are written to the control copy only. The pipeline
-copy is loaded in full by every START_AT, so the units' copies need no reset
+copy is loaded in full by every start, so the units' copies need no reset
 and cannot differ from the registers of the run.
 
 A STOP, or any change of generation, ends the load at once. A response that
@@ -231,20 +301,63 @@ The interface requires a start index at least 64 clocks' worth of samples
 ahead, so the jump engine must respond within 58 clocks. Queued commands of
 other channels add their own load times.
 
-2.5 Records
+2.5 Acquisition
+---------------
+
+``glj_ctrl_acq`` keeps, per channel, the start index S_A from the
+acquisition's start event and the attempt number. A channel joins its queue
+on that start event and again on a retry. The queue works like the start
+queue: each channel at most once, void entries dropped at the head. A retry
+that meets a start event on the same clock waits for the next clock without
+one.
+
+The head of the queue becomes a registered ``glj_acq_cmd_t`` built from the
+control copy: S_A, the window, W0 = CH_START_CHIP, the code, the shift and
+the global threshold and timeout. The shift is a registered compare of
+AGC_SETPOINT against the fifteen limits of interface section 11.2, so no
+multiplier is used. The command is held until ``glj_acq`` takes it. If the
+channel leaves acquire or changes generation first, the command is
+withdrawn, so a search never waits for samples of a stopped channel.
+
+A result is used when its channel is in acquire with the same generation, has
+a command outstanding and has no command written on the same clock. Every
+such result produces an acquisition record. The record of a final failed
+attempt is marked as ending its run, so it passes the generation check after
+the loss has changed the generation.
+
+A detection starts the handoff arithmetic, which offers the handoff 22 clocks
+after the result:
+
+1. L_H(W) is selected from a constant table indexed by ceil(2W / 256), with
+   entries computed at elaboration.
+2. A restoring shift-subtract unit forms 2 L_H(W) mod 4P, one bit of the
+   20-bit dividend per clock. The remainder stays below 4P < 2^27.
+3. q = p_0 + remainder is reduced by one conditional subtraction of 4P, and
+   S = S0 + L_H(W).
+4. The handoff {channel, generation, S, floor(q / 4), (q mod 4) · 2^14} is
+   offered to the loader until it is taken. It is withdrawn if the channel
+   is stopped.
+
+One search runs at a time and the arithmetic is done within a few dozen
+clocks, so a second detection never arrives while a handoff is pending. An
+assertion checks it.
+
+2.6 Records
 -----------
 
-Records come from four sources, each with its own queue: start events, lock
-decisions, STOP commands (16 entries each) and interval results (4 entries).
-A round-robin arbiter takes one record at a time into a candidate register.
-The candidate is then checked:
+Records come from five sources, each with its own queue: start events, lock
+decisions, STOP commands (16 entries each), interval results (4 entries) and
+acquisition results (2 entries). A round-robin arbiter takes one record at a
+time into a candidate register. The candidate is then checked:
 
 * A record whose generation differs from the channel's current generation is
   dropped without counting, unless it is a start-refused, lock-lost or
-  stopped event, which carry the generation of the run they end.
+  stopped event or the record of a final failed acquisition, which carry the
+  generation of the run they end.
 * A record that does not fit in the 64-word record FIFO is dropped whole and
   counted.
-* Otherwise its words are pushed on consecutive clocks, TLAST on the last.
+* Otherwise its one, two or three words are pushed on consecutive clocks,
+  TLAST on the last.
 
 The generation check is what keeps the records of a channel in event order
 across the queues. A record of a run that has ended can only leave before the
@@ -253,20 +366,20 @@ arrives counts the record as dropped. REC_DROPPED saturates, and every drop
 raises the record-dropped cause.
 
 The event record index is the armed start index for started and refused
-events, and the channel's next sample index (CH_SAMPLE_INDEX) on the clock of
-the STOP for stopped events. Track and lock-lost events carry the deciding
-segment number and an index of zero, because the lock report has no sample
-index.
+events (S_A for the start of an acquisition), the last sample index of the
+deciding segment for track and lock-lost events, and the channel's next
+sample index (CH_SAMPLE_INDEX) on the clock of the STOP for stopped events.
+Track and lock-lost events also carry the deciding segment number.
 
-2.6 Interrupt
+2.7 Interrupt
 -------------
 
 A cause sets its IRQ_RAW bit on the clock of its event. A write of one to
 IRQ_STATUS clears the bit unless the event occurs on the same clock.
 ``o_irq`` is the OR of IRQ_RAW and IRQ_ENABLE, from flops. The causes raised
 here are start refused, lock lost, record dropped, gain word late
-(``i_late_event``) and saturation (``i_sat_event``). The acquisition causes
-stay zero.
+(``i_late_event``), saturation (``i_sat_event``), acquisition done,
+acquisition failed and capture aborted.
 
 3. Top level
 ============
@@ -274,10 +387,19 @@ stay zero.
 ``glj_top`` has the ports of interface section 2 and the parameters
 ``NUM_CHANNELS``, ``ACQ_EN`` and ``FLL_EN``. It instantiates ``glj_head``,
 ``glj_interp``, ``glj_nco``, ``glj_track``, ``glj_agc``, ``glj_freq``,
-``glj_jump`` and ``glj_ctrl``, connected by name. ``glj_acq`` is not
-instantiated in either build yet. The segment FIFO overflow output of
-``glj_freq`` is checked by an assertion only. ``rtl/glj_top.f`` lists the
-packages and the common cells and includes each unit's file list.
+``glj_jump``, ``glj_jump_arb`` and ``glj_ctrl``, connected by name, and
+``glj_acq`` only when ``ACQ_EN = 1``. ``glj_acq`` taps the ``glj_nco`` output,
+takes the stops of ``glj_ctrl`` and the gain words taken by the channelizer
+(``o_gain_taken`` of ``glj_agc``, one clock after the handshake). The segment
+FIFO overflow output of ``glj_freq`` is checked by an assertion only.
+``rtl/glj_top.f`` lists the packages and the common cells and includes each
+unit's file list.
+
+``glj_jump_arb`` shares the jump engine between the replica lane of
+``glj_acq`` and the start loader. It passes one request at a time, the
+replica lane's first, and routes the response to the requester. A new request
+can be taken on the clock the previous response returns. The replica lane
+asks once per batch, so a handoff jump waits for at most one replica jump.
 
 4. Verification
 ===============
@@ -299,13 +421,29 @@ written from the interface and run with assertions on.
    * - ``ctrl``, ``ctrl_32``
      - Reset value of every register, read-write and read-only access,
        partial strobes, unmapped and unaligned addresses, each invalid
-       configuration and malformed command, the START_AT sequence against a
-       GF(2) jump model (request, every pipeline field, arm), pull-in, track
-       and lock loss with record contents, STOP at each step of a run, start
-       refusal, pull-in limit, queue order, record FIFO overflow with drop
-       counting, interrupt masking and clear against a new event, reset in a
-       run. ``ctrl`` uses 8 channels and ``ctrl_32`` the full 32.
+       configuration and window and malformed command, the START_AT sequence
+       against a GF(2) jump model (request, every pipeline field, arm),
+       pull-in, track and lock loss with record contents, STOP at each step of
+       a run, start refusal, pull-in limit, queue order, record FIFO overflow
+       with drop counting, interrupt masking and clear against a new event,
+       reset in a run. ``ctrl`` uses 8 channels and ``ctrl_32`` the full 32.
+   * - ``ctrl``, ``ctrl_32`` (acquisition)
+     - A ``glj_acq`` model answers commands with planned results. START_ACQ
+       arm and pipeline copy, every command field, the shift at setpoints on
+       both sides of its limits, handoff index, jump, pipeline fields and arm
+       against an independent calculation (P = 127 with W = P and W = 1, P = 2,
+       the largest L_H, the index wrap, random codes), retries with records
+       and causes, loss, automatic re-acquisition after a failed acquisition
+       and after a lock loss, no re-acquisition once the configuration is
+       invalid, queue order with retries at the tail, STOP of a
+       queued channel, under capture, in search with a crossing result and
+       during the handoff arithmetic, sixteen quick restarts with stale
+       results of every generation, a refused handoff.
+   * - ``ctrl_acq0``
+     - The same test in the build without acquisition, where START_ACQ is
+       refused and the acquisition phases are left out.
 
-The three tests pass with ``make test-head test-ctrl test-ctrl_32``, and
-``glj_top`` passes ``make lint`` and ``make elab`` in both shipped builds.
-No top-level test of these blocks has been run yet.
+The head test covers arms for the next sample and starts out of acquire as
+well. The four tests pass with ``make test-head test-ctrl test-ctrl_32
+test-ctrl_acq0``, and ``glj_top`` passes the lint and elaboration checks in
+both shipped builds. No top-level test runs an acquisition yet.

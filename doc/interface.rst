@@ -1076,6 +1076,8 @@ of the stopped run are dropped.
      - The sample does not see the arm; later samples do (section 5.3)
    * - STOP and an in-flight jump, start, segment or record of the channel
      - STOP wins. Stale results are dropped by generation.
+   * - Acquisition result and STOP of the channel on one clock
+     - STOP wins and the result is dropped
    * - APB configuration write and a running channel
      - Refused with PSLVERR
    * - IRQ_STATUS clear and a new event of the same cause

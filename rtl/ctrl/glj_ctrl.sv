@@ -1,6 +1,6 @@
 // ============================================================================
 // glj_ctrl.sv
-// APB registers, channel states, records and interrupt
+// Channel states, starts, acquisition, records and interrupt
 // ============================================================================
 
 module glj_ctrl
@@ -37,19 +37,24 @@ module glj_ctrl
     output glj_jump_req_t                           o_jump_req,
     input  logic                                    i_jump_rsp_valid,
     input  glj_jump_rsp_t                           i_jump_rsp,
+    output logic                                    o_acq_cmd_valid,
+    input  logic                                    i_acq_cmd_ready,
+    output glj_acq_cmd_t                            o_acq_cmd,
+    input  logic                                    i_acq_result_valid,
+    input  glj_acq_result_t                         i_acq_result,
     output glj_table_wr_t                           o_mode_wr,
     output glj_track_note_t                         o_track_note,
     input  glj_lock_t                               i_lock,
     input  logic                                    i_interval_valid,
     input  glj_interval_result_t                    i_interval,
-    input  logic                 [     INDEX_W-1:0] i_index          [NUM_CHANNELS],
-    input  logic signed          [      GAIN_W-1:0] i_gain           [NUM_CHANNELS],
-    input  logic                 [     COUNT_W-1:0] i_late_count     [NUM_CHANNELS],
-    input  logic                 [     COUNT_W-1:0] i_replaced_count [NUM_CHANNELS],
+    input  logic                 [     INDEX_W-1:0] i_index           [NUM_CHANNELS],
+    input  logic signed          [      GAIN_W-1:0] i_gain            [NUM_CHANNELS],
+    input  logic                 [     COUNT_W-1:0] i_late_count      [NUM_CHANNELS],
+    input  logic                 [     COUNT_W-1:0] i_replaced_count  [NUM_CHANNELS],
     input  logic                                    i_late_event,
     input  logic                                    i_sat_event,
     input  logic                                    i_table_error,
-    output logic                 [       GEN_W-1:0] o_gen            [NUM_CHANNELS],
+    output logic                 [       GEN_W-1:0] o_gen             [NUM_CHANNELS],
     output logic                                    m_axis_rec_tvalid,
     input  logic                                    m_axis_rec_tready,
     output logic                 [       REC_W-1:0] m_axis_rec_tdata,
@@ -57,304 +62,114 @@ module glj_ctrl
 );
 
   localparam int DROP_W = 3;
-  localparam logic [APB_DATA_W-1:0] CMD_START_AT = 1 << CH_COMMAND_START_AT_BIT;
-  localparam logic [APB_DATA_W-1:0] CMD_STOP = 1 << CH_COMMAND_STOP_BIT;
 
   // ==========================================================================
-  // Register storage
+  // Channel state
   // ==========================================================================
 
-  logic             [                 IRQ_W-1:0] irq_raw_r;
-  logic             [                 IRQ_W-1:0] irq_enable_r;
-  logic             [            APB_DATA_W-1:0] rec_dropped_r;
-  logic             [    INTERVAL_N_VALUE_W-1:0] interval_n_r;
-  logic             [          GAIN_VALUE_W-1:0] dll_kp_r;
-  logic             [          GAIN_VALUE_W-1:0] dll_ki_r;
-  logic             [          GAIN_VALUE_W-1:0] fll_kp_pullin_r;
-  logic             [          GAIN_VALUE_W-1:0] fll_ki_pullin_r;
-  logic             [          GAIN_VALUE_W-1:0] fll_kp_track_r;
-  logic             [          GAIN_VALUE_W-1:0] fll_ki_track_r;
-  logic             [          GAIN_VALUE_W-1:0] disc_gain_r;
-  logic             [          GAIN_VALUE_W-1:0] lock_threshold_r;
-  logic             [            APB_DATA_W-1:0] lock_cfg_r;
-  logic             [            APB_DATA_W-1:0] freq_lock_threshold_r;
-  logic             [          NUM_CHANNELS-1:0] agc_enable_r;
-  logic             [  AGC_SETPOINT_VALUE_W-1:0] agc_setpoint_r;
-  logic             [  AGC_CFG_BLOCK_LOG2_W-1:0] agc_cfg_r;
-  logic             [            APB_DATA_W-1:0] agc_gains_r;
-  logic             [            APB_DATA_W-1:0] agc_sat_r;
-  logic             [            APB_DATA_W-1:0] agc_limits_r;
-  glj_ctrl_ch_cfg_t                              ch_cfg_r              [NUM_CHANNELS];
-
-  glj_state_e                                    state_r               [NUM_CHANNELS];
-  logic             [                 GEN_W-1:0] gen_r                 [NUM_CHANNELS];
-  logic             [CH_STATUS_LOCK_COUNT_W-1:0] lock_count_r          [NUM_CHANNELS];
-  logic             [          NUM_CHANNELS-1:0] stop_pending_r;
+  logic             [                  IRQ_W-1:0] irq_raw_r;
+  logic             [             APB_DATA_W-1:0] rec_dropped_r;
+  glj_ctrl_ch_cfg_t                               ch_cfg           [NUM_CHANNELS];
+  glj_state_e                                     state_r          [NUM_CHANNELS];
+  logic             [                  GEN_W-1:0] gen_r            [NUM_CHANNELS];
+  logic             [ CH_STATUS_LOCK_COUNT_W-1:0] lock_count_r     [NUM_CHANNELS];
+  logic             [           NUM_CHANNELS-1:0] stop_pending_r;
+  logic             [           NUM_CHANNELS-1:0] handoff_r;
+  logic             [           NUM_CHANNELS-1:0] reacquire_r;
 
   // ==========================================================================
-  // APB setup phase: decode, static checks and read data
+  // Registers
   // ==========================================================================
 
-  logic                                          setup;
-  logic                                          access;
-  logic             [                  CH_W-1:0] addr_ch;
-  logic                                          addr_ch_ok;
-  glj_ctrl_sel_e                                 sel;
-  logic                                          cmd_start_at;
-  logic                                          cmd_stop;
-  logic                                          static_error;
-  logic             [            APB_DATA_W-1:0] read_data;
-  glj_ctrl_ch_cfg_t                              addr_cfg;
+  logic                                           apb_write;
+  logic                                           cmd_write;
+  logic                                           start_accept;
+  logic                                           start_acq_accept;
+  logic                                           stop_accept;
+  logic             [                   CH_W-1:0] ch_r;
+  logic             [                  IRQ_W-1:0] irq_clear;
+  logic             [                  IRQ_W-1:0] irq_enable;
+  logic             [     INTERVAL_N_VALUE_W-1:0] interval_n;
+  logic             [  LOCK_CFG_LOCK_TRACK_W-1:0] lock_track_level;
+  logic             [LOCK_CFG_PULLIN_LIMIT_W-1:0] pullin_limit;
+  logic             [            ACQ_SHIFT_W-1:0] capture_shift;
+  logic             [  ACQ_THRESHOLD_VALUE_W-1:0] acq_threshold;
+  logic             [    ACQ_TIMEOUT_VALUE_W-1:0] acq_timeout;
+  logic             [      ACQ_CFG_RETRIES_W-1:0] acq_retries;
+  logic                                           auto_reacquire;
 
-  glj_ctrl_sel_e                                 sel_r;
-  logic             [                  CH_W-1:0] ch_r;
-  logic                                          cmd_start_at_r;
-  logic                                          cmd_stop_r;
-  logic                                          static_error_r;
-  logic             [            APB_DATA_W-1:0] prdata_r;
+  glj_ctrl_regs #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .ACQ_EN      (ACQ_EN),
+      .FLL_EN      (FLL_EN)
+  ) u_regs (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .paddr           (paddr),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .i_state         (state_r),
+      .i_gen           (gen_r),
+      .i_lock_count    (lock_count_r),
+      .i_index         (i_index),
+      .i_gain          (i_gain),
+      .i_late_count    (i_late_count),
+      .i_replaced_count(i_replaced_count),
+      .i_irq_raw       (irq_raw_r),
+      .i_rec_dropped   (rec_dropped_r),
+      .o_write         (apb_write),
+      .o_command       (cmd_write),
+      .o_start_at      (start_accept),
+      .o_start_acq     (start_acq_accept),
+      .o_stop          (stop_accept),
+      .o_ch            (ch_r),
+      .o_irq_clear     (irq_clear),
+      .o_irq_enable    (irq_enable),
+      .o_ch_cfg        (ch_cfg),
+      .o_interval_n    (interval_n),
+      .o_lock_track    (lock_track_level),
+      .o_pullin_limit  (pullin_limit),
+      .o_loop_cfg      (o_loop_cfg),
+      .o_agc_cfg       (o_agc_cfg),
+      .o_agc_enable    (o_agc_enable),
+      .o_acq_shift     (capture_shift),
+      .o_acq_threshold (acq_threshold),
+      .o_acq_timeout   (acq_timeout),
+      .o_acq_retries   (acq_retries),
+      .o_auto_reacquire(auto_reacquire)
+  );
 
-  assign setup      = psel && !penable;
-  assign access     = psel && penable;
-  assign addr_ch    = paddr[CH_BANK_CH_LSB+:CH_W];
-  assign addr_ch_ok = (int'(addr_ch) < NUM_CHANNELS);
-  assign addr_cfg   = ch_cfg_r[addr_ch];
-
-  always_comb begin
-    if (paddr[REG_WORD_LSB-1:0] != '0) begin
-      sel = SEL_NONE;
-    end else if (paddr[CH_BANK_SEL_BIT]) begin
-      sel = addr_ch_ok ? decode_channel(paddr[CH_BANK_OFFSET_W-1:0]) : SEL_NONE;
-    end else begin
-      sel = decode_global(paddr);
-    end
-  end
-
-  // START_ACQ is refused in every build until acquisition is integrated.
-  assign cmd_start_at = (pwdata == CMD_START_AT);
-  assign cmd_stop = (pwdata == CMD_STOP);
-
-  assign static_error = (sel == SEL_NONE) ||
-      (pwrite && (pstrb != APB_STRB_FULL)) ||
-      (pwrite && sel_read_only(
-      sel
-  )) || (pwrite && (sel == SEL_CH_COMMAND) && !((cmd_start_at && cfg_valid(
-      addr_cfg, interval_n_r
-  )) || cmd_stop));
-
-  always_comb begin
-    read_data = '0;
-    case (sel)
-      SEL_ID:                  read_data = ID_VALUE;
-      SEL_VERSION:             read_data = VERSION_VALUE;
-      SEL_BUILD: begin
-        read_data[BUILD_NUM_CHANNELS_LSB+:BUILD_NUM_CHANNELS_W] = BUILD_NUM_CHANNELS_W'(NUM_CHANNELS);
-        read_data[BUILD_ACQ_EN_LSB] = ACQ_EN;
-        read_data[BUILD_FLL_EN_LSB] = FLL_EN;
-      end
-      SEL_IRQ_STATUS:          read_data = APB_DATA_W'(irq_raw_r & irq_enable_r);
-      SEL_IRQ_ENABLE:          read_data = APB_DATA_W'(irq_enable_r);
-      SEL_IRQ_RAW:             read_data = APB_DATA_W'(irq_raw_r);
-      SEL_REC_DROPPED:         read_data = rec_dropped_r;
-      SEL_INTERVAL_N:          read_data = APB_DATA_W'(interval_n_r);
-      SEL_DLL_KP:              read_data = APB_DATA_W'(dll_kp_r);
-      SEL_DLL_KI:              read_data = APB_DATA_W'(dll_ki_r);
-      SEL_FLL_KP_PULLIN:       read_data = APB_DATA_W'(fll_kp_pullin_r);
-      SEL_FLL_KI_PULLIN:       read_data = APB_DATA_W'(fll_ki_pullin_r);
-      SEL_FLL_KP_TRACK:        read_data = APB_DATA_W'(fll_kp_track_r);
-      SEL_FLL_KI_TRACK:        read_data = APB_DATA_W'(fll_ki_track_r);
-      SEL_DISC_GAIN:           read_data = APB_DATA_W'(disc_gain_r);
-      SEL_LOCK_THRESHOLD:      read_data = APB_DATA_W'(lock_threshold_r);
-      SEL_LOCK_CFG:            read_data = lock_cfg_r;
-      SEL_FREQ_LOCK_THRESHOLD: read_data = freq_lock_threshold_r;
-      SEL_AGC_ENABLE:          read_data = APB_DATA_W'(agc_enable_r);
-      SEL_AGC_SETPOINT:        read_data = APB_DATA_W'(agc_setpoint_r);
-      SEL_AGC_CFG:             read_data = APB_DATA_W'(agc_cfg_r);
-      SEL_AGC_GAINS:           read_data = agc_gains_r;
-      SEL_AGC_SAT:             read_data = agc_sat_r;
-      SEL_AGC_LIMITS:          read_data = agc_limits_r;
-      SEL_CH_STATUS: begin
-        read_data[CH_STATUS_STATE_LSB+:CH_STATUS_STATE_W] = state_r[addr_ch];
-        read_data[CH_STATUS_GENERATION_LSB+:CH_STATUS_GENERATION_W] = gen_r[addr_ch];
-        read_data[CH_STATUS_LOCK_COUNT_LSB+:CH_STATUS_LOCK_COUNT_W] = lock_count_r[addr_ch];
-      end
-      SEL_CH_POLY_I:           read_data = APB_DATA_W'(addr_cfg.poly_i);
-      SEL_CH_POLY_Q:           read_data = APB_DATA_W'(addr_cfg.poly_q);
-      SEL_CH_SEED_I:           read_data = APB_DATA_W'(addr_cfg.seed_i);
-      SEL_CH_SEED_Q:           read_data = APB_DATA_W'(addr_cfg.seed_q);
-      SEL_CH_CODE: begin
-        read_data[CH_CODE_DEGREE_LSB+:CH_CODE_DEGREE_W]   = addr_cfg.degree;
-        read_data[CH_CODE_SPACING_LSB+:CH_CODE_SPACING_W] = addr_cfg.spacing;
-      end
-      SEL_CH_PERIOD:           read_data = APB_DATA_W'(addr_cfg.period);
-      SEL_CH_NCO_FREQ:         read_data = addr_cfg.nco_freq;
-      SEL_CH_START_INDEX:      read_data = addr_cfg.start_index;
-      SEL_CH_START_CHIP:       read_data = APB_DATA_W'(addr_cfg.start_chip);
-      SEL_CH_START_FRAC:       read_data = APB_DATA_W'(addr_cfg.start_frac);
-      SEL_CH_SAMPLE_INDEX:     read_data = i_index[addr_ch];
-      SEL_CH_AGC_GAIN: begin
-        read_data[CH_AGC_GAIN_VALUE_LSB+:CH_AGC_GAIN_VALUE_W] = i_gain[addr_ch];
-      end
-      SEL_CH_AGC_COUNTS: begin
-        read_data[CH_AGC_COUNTS_LATE_LSB+:CH_AGC_COUNTS_LATE_W] = i_late_count[addr_ch];
-        read_data[CH_AGC_COUNTS_REPLACED_LSB+:CH_AGC_COUNTS_REPLACED_W] = i_replaced_count[addr_ch];
-      end
-      default:                 read_data = '0;
-    endcase
-    if (pwrite) begin
-      read_data = '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sel_r          <= SEL_NONE;
-      ch_r           <= '0;
-      cmd_start_at_r <= 1'b0;
-      cmd_stop_r     <= 1'b0;
-      static_error_r <= 1'b0;
-      prdata_r       <= '0;
-    end else if (setup) begin
-      sel_r          <= sel;
-      ch_r           <= addr_ch;
-      cmd_start_at_r <= cmd_start_at;
-      cmd_stop_r     <= cmd_stop;
-      static_error_r <= static_error;
-      prdata_r       <= read_data;
-    end
-  end
-
-  // ==========================================================================
-  // APB access phase: state checks and write strobes
-  // ==========================================================================
-
-  glj_state_e access_state;
-  logic       access_startable;
-  logic       state_error;
-  logic       apb_write;
-  logic       cmd_write;
-  logic       start_accept;
-  logic       stop_accept;
-
-  assign access_state = state_r[ch_r];
-  assign access_startable = (access_state == STATE_IDLE) || (access_state == STATE_LOST);
-
-  assign state_error = pwrite && ((sel_channel_cfg(
-      sel_r
-  ) && !access_startable) || ((sel_r == SEL_CH_COMMAND) && cmd_start_at_r && !access_startable) ||
-      ((sel_r == SEL_CH_COMMAND) && cmd_stop_r && (access_state == STATE_IDLE)));
-
-  assign apb_write = access && pwrite && !static_error_r && !state_error;
-  assign cmd_write = apb_write && (sel_r == SEL_CH_COMMAND);
-  assign start_accept = cmd_write && cmd_start_at_r;
-  assign stop_accept = cmd_write && cmd_stop_r;
-
-  assign prdata = prdata_r;
-  assign pready = i_rst_n;
-  assign pslverr = access && (static_error_r || state_error);
-
-  // ==========================================================================
-  // Global registers
-  // ==========================================================================
-
-  logic [IRQ_W-1:0] irq_clear;
-
-  assign irq_clear = (apb_write && (sel_r == SEL_IRQ_STATUS)) ? pwdata[IRQ_W-1:0] : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      irq_enable_r          <= '0;
-      interval_n_r          <= INTERVAL_N_VALUE_W'(INTERVAL_N_RESET);
-      dll_kp_r              <= GAIN_VALUE_W'(DLL_KP_RESET);
-      dll_ki_r              <= GAIN_VALUE_W'(DLL_KI_RESET);
-      fll_kp_pullin_r       <= GAIN_VALUE_W'(FLL_KP_PULLIN_RESET);
-      fll_ki_pullin_r       <= GAIN_VALUE_W'(FLL_KI_PULLIN_RESET);
-      fll_kp_track_r        <= GAIN_VALUE_W'(FLL_KP_TRACK_RESET);
-      fll_ki_track_r        <= GAIN_VALUE_W'(FLL_KI_TRACK_RESET);
-      disc_gain_r           <= GAIN_VALUE_W'(DISC_GAIN_RESET);
-      lock_threshold_r      <= GAIN_VALUE_W'(LOCK_THRESHOLD_RESET);
-      lock_cfg_r            <= LOCK_CFG_RESET;
-      freq_lock_threshold_r <= FREQ_LOCK_THRESHOLD_RESET;
-      agc_enable_r          <= NUM_CHANNELS'(AGC_ENABLE_RESET);
-      agc_setpoint_r        <= AGC_SETPOINT_VALUE_W'(AGC_SETPOINT_RESET);
-      agc_cfg_r             <= AGC_CFG_BLOCK_LOG2_W'(AGC_CFG_RESET);
-      agc_gains_r           <= AGC_GAINS_RESET;
-      agc_sat_r             <= AGC_SAT_RESET;
-      agc_limits_r          <= AGC_LIMITS_RESET;
-    end else if (apb_write) begin
-      case (sel_r)
-        SEL_IRQ_ENABLE:          irq_enable_r <= pwdata[IRQ_W-1:0];
-        SEL_INTERVAL_N:          interval_n_r <= pwdata[INTERVAL_N_VALUE_W-1:0];
-        SEL_DLL_KP:              dll_kp_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_DLL_KI:              dll_ki_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_FLL_KP_PULLIN:       fll_kp_pullin_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_FLL_KI_PULLIN:       fll_ki_pullin_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_FLL_KP_TRACK:        fll_kp_track_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_FLL_KI_TRACK:        fll_ki_track_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_DISC_GAIN:           disc_gain_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_LOCK_THRESHOLD:      lock_threshold_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_LOCK_CFG:            lock_cfg_r <= pwdata;
-        SEL_FREQ_LOCK_THRESHOLD: freq_lock_threshold_r <= pwdata;
-        SEL_AGC_ENABLE:          agc_enable_r <= pwdata[NUM_CHANNELS-1:0];
-        SEL_AGC_SETPOINT:        agc_setpoint_r <= pwdata[AGC_SETPOINT_VALUE_W-1:0];
-        SEL_AGC_CFG:             agc_cfg_r <= pwdata[AGC_CFG_BLOCK_LOG2_W-1:0];
-        SEL_AGC_GAINS:           agc_gains_r <= pwdata;
-        SEL_AGC_SAT:             agc_sat_r <= pwdata;
-        SEL_AGC_LIMITS:          agc_limits_r <= pwdata;
-        default:                 ;
-      endcase
-    end
-  end
-
-  // ==========================================================================
-  // Channel control copy
-  // ==========================================================================
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        ch_cfg_r[ch] <= CH_CFG_RESET;
-      end
-    end else if (apb_write) begin
-      case (sel_r)
-        SEL_CH_POLY_I:      ch_cfg_r[ch_r].poly_i <= pwdata[LFSR_W-1:0];
-        SEL_CH_POLY_Q:      ch_cfg_r[ch_r].poly_q <= pwdata[LFSR_W-1:0];
-        SEL_CH_SEED_I:      ch_cfg_r[ch_r].seed_i <= pwdata[LFSR_W-1:0];
-        SEL_CH_SEED_Q:      ch_cfg_r[ch_r].seed_q <= pwdata[LFSR_W-1:0];
-        SEL_CH_CODE: begin
-          ch_cfg_r[ch_r].degree  <= pwdata[CH_CODE_DEGREE_LSB+:CH_CODE_DEGREE_W];
-          ch_cfg_r[ch_r].spacing <= pwdata[CH_CODE_SPACING_LSB+:CH_CODE_SPACING_W];
-        end
-        SEL_CH_PERIOD:      ch_cfg_r[ch_r].period <= pwdata[CHIP_W-1:0];
-        SEL_CH_NCO_FREQ:    ch_cfg_r[ch_r].nco_freq <= pwdata;
-        SEL_CH_START_INDEX: ch_cfg_r[ch_r].start_index <= pwdata;
-        SEL_CH_START_CHIP:  ch_cfg_r[ch_r].start_chip <= pwdata[CHIP_W-1:0];
-        SEL_CH_START_FRAC:  ch_cfg_r[ch_r].start_frac <= pwdata[PHASE_FRAC_W-1:0];
-        default:            ;
-      endcase
-    end
-  end
+  // START_ACQ needs acquisition in the build and a valid window as well.
+  function automatic logic acq_startable(glj_ctrl_ch_cfg_t cfg);
+    return ACQ_EN && acq_cfg_valid(cfg, interval_n);
+  endfunction
 
   // ==========================================================================
   // Start events, lock reports and interval results
   // ==========================================================================
 
-  glj_state_e                               start_state;
-  logic                                     start_live;
-  glj_state_e                               lock_state;
-  logic                                     lock_live;
-  logic                                     lock_track;
-  logic                                     lock_lost;
-  logic       [  LOCK_CFG_LOCK_TRACK_W-1:0] lock_track_level;
-  logic       [LOCK_CFG_PULLIN_LIMIT_W-1:0] pullin_limit;
-  logic                                     interval_live;
-
-  assign lock_track_level = lock_cfg_r[LOCK_CFG_LOCK_TRACK_LSB+:LOCK_CFG_LOCK_TRACK_W];
-  assign pullin_limit = lock_cfg_r[LOCK_CFG_PULLIN_LIMIT_LSB+:LOCK_CFG_PULLIN_LIMIT_W];
+  glj_state_e start_state;
+  logic       start_live;
+  logic       acq_start_live;
+  glj_state_e lock_state;
+  logic       lock_live;
+  logic       lock_track;
+  logic       lock_lost;
+  logic       interval_live;
 
   // A command to the same channel on the same clock wins over every report.
   assign start_state = state_r[i_start_event.ch];
   assign start_live = i_start_event.valid && (i_start_event.gen == gen_r[i_start_event.ch]) &&
       (start_state == STATE_STARTING) && !(cmd_write && (ch_r == i_start_event.ch));
+  assign acq_start_live = i_start_event.valid && (i_start_event.gen == gen_r[i_start_event.ch]) &&
+      (start_state == STATE_ACQUIRE) && !i_start_event.refused &&
+      !(cmd_write && (ch_r == i_start_event.ch));
 
   assign lock_state = state_r[i_lock.ch];
   assign lock_live = i_lock.valid && (i_lock.gen == gen_r[i_lock.ch]) &&
@@ -370,6 +185,139 @@ module glj_ctrl
       (state_r[i_interval.ch] == STATE_TRACK) && !(cmd_write && (ch_r == i_interval.ch));
 
   // ==========================================================================
+  // Acquisition
+  // ==========================================================================
+
+  logic                  [NUM_CHANNELS-1:0] acquiring;
+  logic                  [        CH_W-1:0] acq_cmd_cfg_ch;
+  logic                                     acq_outcome_valid;
+  logic                  [        CH_W-1:0] acq_outcome_ch;
+  glj_ctrl_acq_outcome_e                    acq_outcome;
+  logic                                     acq_outcome_aborted;
+  logic                                     acq_detected;
+  logic                                     acq_failed;
+  logic                                     acq_rec_valid;
+  glj_ctrl_acq_rec_t                        acq_rec;
+  logic                                     handoff_valid;
+  glj_ctrl_handoff_t                        handoff;
+  logic                                     handoff_taken;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      acquiring[ch] = (state_r[ch] == STATE_ACQUIRE);
+    end
+  end
+
+  if (ACQ_EN) begin : g_acq
+    glj_ctrl_acq #(
+        .NUM_CHANNELS(NUM_CHANNELS)
+    ) u_acq (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_gen            (gen_r),
+        .i_acquiring      (acquiring),
+        .i_handoff_open   (handoff_r),
+        .i_command_valid  (cmd_write),
+        .i_command_ch     (ch_r),
+        .i_start_valid    (acq_start_live),
+        .i_start_ch       (i_start_event.ch),
+        .i_start_index    (i_start_event.index),
+        .o_cmd_cfg_ch     (acq_cmd_cfg_ch),
+        .i_cmd_cfg        (ch_cfg[acq_cmd_cfg_ch]),
+        .i_result_cfg     (ch_cfg[i_acq_result.ch]),
+        .i_shift          (capture_shift),
+        .i_threshold      (acq_threshold),
+        .i_timeout        (acq_timeout),
+        .i_retries        (acq_retries),
+        .o_cmd_valid      (o_acq_cmd_valid),
+        .i_cmd_ready      (i_acq_cmd_ready),
+        .o_cmd            (o_acq_cmd),
+        .i_result_valid   (i_acq_result_valid),
+        .i_result         (i_acq_result),
+        .o_outcome_valid  (acq_outcome_valid),
+        .o_outcome_ch     (acq_outcome_ch),
+        .o_outcome        (acq_outcome),
+        .o_outcome_aborted(acq_outcome_aborted),
+        .o_rec_valid      (acq_rec_valid),
+        .o_rec            (acq_rec),
+        .o_handoff_valid  (handoff_valid),
+        .o_handoff        (handoff),
+        .i_handoff_taken  (handoff_taken)
+    );
+  end else begin : g_no_acq
+    assign acq_cmd_cfg_ch      = '0;
+    assign o_acq_cmd_valid     = 1'b0;
+    assign o_acq_cmd           = '0;
+    assign acq_outcome_valid   = 1'b0;
+    assign acq_outcome_ch      = '0;
+    assign acq_outcome         = ACQ_OUT_RETRY;
+    assign acq_outcome_aborted = 1'b0;
+    assign acq_rec_valid       = 1'b0;
+    assign acq_rec             = '0;
+    assign handoff_valid       = 1'b0;
+    assign handoff             = '0;
+
+    logic unused_acq;
+    assign unused_acq = ^{
+            i_acq_cmd_ready,
+            i_acq_result_valid,
+            i_acq_result,
+            acquiring,
+            acq_cmd_cfg_ch,
+            capture_shift,
+            acq_threshold,
+            acq_timeout,
+            acq_retries,
+            handoff_taken
+        };
+  end
+
+  assign acq_detected = acq_outcome_valid && (acq_outcome == ACQ_OUT_DETECTED);
+  assign acq_failed   = acq_outcome_valid && (acq_outcome == ACQ_OUT_FAILED);
+
+  // Automatic re-acquisition of lost channels, lowest channel first. The
+  // configuration check of the chosen channel is registered, to keep the
+  // wide multiplexer and compares off the state update. Both clocks must be
+  // free of APB writes, so the configuration checked is the one the start
+  // loads.
+  logic            reacquire_any;
+  logic [CH_W-1:0] reacquire_ch;
+  logic            reacquire_fire;
+  logic            reacquire_drop;
+  logic            check_valid_r;
+  logic [CH_W-1:0] check_ch_r;
+  logic            check_ok_r;
+  logic            check_live;
+
+  always_comb begin
+    reacquire_any = 1'b0;
+    reacquire_ch  = '0;
+    for (int ch = NUM_CHANNELS - 1; ch >= 0; ch--) begin
+      if (reacquire_r[ch]) begin
+        reacquire_any = 1'b1;
+        reacquire_ch  = CH_W'(ch);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_valid_r <= 1'b0;
+    end else begin
+      check_valid_r <= reacquire_any && !apb_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_ch_r <= reacquire_ch;
+    check_ok_r <= acq_startable(ch_cfg[reacquire_ch]);
+  end
+
+  assign check_live = check_valid_r && reacquire_r[check_ch_r] && !apb_write;
+  assign reacquire_fire = check_live && check_ok_r;
+  assign reacquire_drop = check_live && !check_ok_r;
+
+  // ==========================================================================
   // Channel states
   // ==========================================================================
 
@@ -377,6 +325,8 @@ module glj_ctrl
   logic       [                 GEN_W-1:0] gen_nxt          [NUM_CHANNELS];
   logic       [CH_STATUS_LOCK_COUNT_W-1:0] lock_count_nxt   [NUM_CHANNELS];
   logic       [          NUM_CHANNELS-1:0] stop_pending_nxt;
+  logic       [          NUM_CHANNELS-1:0] handoff_nxt;
+  logic       [          NUM_CHANNELS-1:0] reacquire_nxt;
   logic                                    stop_send;
   logic       [                  CH_W-1:0] stop_ch;
 
@@ -396,13 +346,31 @@ module glj_ctrl
     gen_nxt          = gen_r;
     lock_count_nxt   = lock_count_r;
     stop_pending_nxt = stop_pending_r;
+    handoff_nxt      = handoff_r;
+    reacquire_nxt    = reacquire_r;
 
     if (stop_send) begin
       stop_pending_nxt[stop_ch] = 1'b0;
     end
 
+    // A refused handoff leaves the head in acquire, so it is stopped there.
     if (start_live) begin
-      state_nxt[i_start_event.ch] = i_start_event.refused ? STATE_IDLE : STATE_PULLIN;
+      state_nxt[i_start_event.ch]   = i_start_event.refused ? STATE_IDLE : STATE_PULLIN;
+      handoff_nxt[i_start_event.ch] = 1'b0;
+      if (i_start_event.refused && handoff_r[i_start_event.ch]) begin
+        stop_pending_nxt[i_start_event.ch] = 1'b1;
+      end
+    end
+
+    if (acq_detected) begin
+      state_nxt[acq_outcome_ch]   = STATE_STARTING;
+      handoff_nxt[acq_outcome_ch] = 1'b1;
+    end
+    if (acq_failed) begin
+      state_nxt[acq_outcome_ch]        = STATE_LOST;
+      gen_nxt[acq_outcome_ch]          = gen_r[acq_outcome_ch] + 1'b1;
+      stop_pending_nxt[acq_outcome_ch] = 1'b1;
+      reacquire_nxt[acq_outcome_ch]    = ACQ_EN && auto_reacquire;
     end
 
     if (lock_live) begin
@@ -415,17 +383,30 @@ module glj_ctrl
       state_nxt[i_lock.ch]        = STATE_LOST;
       gen_nxt[i_lock.ch]          = gen_r[i_lock.ch] + 1'b1;
       stop_pending_nxt[i_lock.ch] = 1'b1;
+      reacquire_nxt[i_lock.ch]    = ACQ_EN && auto_reacquire;
     end
 
-    if (start_accept) begin
-      state_nxt[ch_r]      = STATE_STARTING;
+    if (reacquire_fire) begin
+      state_nxt[check_ch_r]      = STATE_ACQUIRE;
+      gen_nxt[check_ch_r]        = gen_r[check_ch_r] + 1'b1;
+      lock_count_nxt[check_ch_r] = '0;
+    end
+    if (reacquire_fire || reacquire_drop) begin
+      reacquire_nxt[check_ch_r] = 1'b0;
+    end
+
+    if (start_accept || start_acq_accept) begin
+      state_nxt[ch_r]      = start_accept ? STATE_STARTING : STATE_ACQUIRE;
       gen_nxt[ch_r]        = gen_r[ch_r] + 1'b1;
       lock_count_nxt[ch_r] = '0;
+      reacquire_nxt[ch_r]  = 1'b0;
     end
     if (stop_accept) begin
       state_nxt[ch_r]        = STATE_IDLE;
       gen_nxt[ch_r]          = gen_r[ch_r] + 1'b1;
       stop_pending_nxt[ch_r] = 1'b1;
+      handoff_nxt[ch_r]      = 1'b0;
+      reacquire_nxt[ch_r]    = 1'b0;
     end
   end
 
@@ -437,11 +418,15 @@ module glj_ctrl
         lock_count_r[ch] <= '0;
       end
       stop_pending_r <= '0;
+      handoff_r      <= '0;
+      reacquire_r    <= '0;
     end else begin
       state_r        <= state_nxt;
       gen_r          <= gen_nxt;
       lock_count_r   <= lock_count_nxt;
       stop_pending_r <= stop_pending_nxt;
+      handoff_r      <= handoff_nxt;
+      reacquire_r    <= reacquire_nxt;
     end
   end
 
@@ -492,25 +477,36 @@ module glj_ctrl
 
   logic [        CH_W-1:0] load_cfg_ch;
   logic [NUM_CHANNELS-1:0] starting;
+  logic                    load_start_valid;
+  logic [        CH_W-1:0] load_start_ch;
+  logic                    load_start_acq;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      starting[ch] = (state_r[ch] == STATE_STARTING);
+      starting[ch] = (state_r[ch] == STATE_STARTING) || (state_r[ch] == STATE_ACQUIRE);
     end
   end
+
+  assign load_start_valid = start_accept || start_acq_accept || reacquire_fire;
+  assign load_start_ch    = reacquire_fire ? check_ch_r : ch_r;
+  assign load_start_acq   = start_acq_accept || reacquire_fire;
 
   glj_ctrl_load #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_load (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_start_valid   (start_accept),
-      .i_start_ch      (ch_r),
+      .i_start_valid   (load_start_valid),
+      .i_start_ch      (load_start_ch),
+      .i_start_acq     (load_start_acq),
+      .i_handoff_valid (handoff_valid),
+      .i_handoff       (handoff),
+      .o_handoff_taken (handoff_taken),
       .i_gen           (gen_r),
       .i_starting      (starting),
       .i_stop_pending  (stop_pending_r),
       .o_cfg_ch        (load_cfg_ch),
-      .i_cfg           (ch_cfg_r[load_cfg_ch]),
+      .i_cfg           (ch_cfg[load_cfg_ch]),
       .o_jump_req_valid(o_jump_req_valid),
       .i_jump_req_ready(i_jump_req_ready),
       .o_jump_req      (o_jump_req),
@@ -528,19 +524,19 @@ module glj_ctrl
   glj_ctrl_event_t                     event_data  [EVENT_SOURCES];
   logic            [       DROP_W-1:0] rec_dropped;
 
-  assign event_valid[SOURCE_START] = start_live;
+  assign event_valid[SOURCE_START] = start_live || acq_start_live;
   assign event_data[SOURCE_START].ch = i_start_event.ch;
   assign event_data[SOURCE_START].gen = i_start_event.gen;
-  assign event_data[SOURCE_START].code = i_start_event.refused ? EVT_START_REFUSED : EVT_STARTED;
+  assign event_data[SOURCE_START].code = (start_live && i_start_event.refused) ?
+      EVT_START_REFUSED : EVT_STARTED;
   assign event_data[SOURCE_START].index = i_start_event.index;
   assign event_data[SOURCE_START].seg_unit = '0;
 
-  // The lock report carries no sample index, so these events report zero.
   assign event_valid[SOURCE_LOCK] = lock_track || lock_lost;
   assign event_data[SOURCE_LOCK].ch = i_lock.ch;
   assign event_data[SOURCE_LOCK].gen = i_lock.gen;
   assign event_data[SOURCE_LOCK].code = lock_track ? EVT_TRACK : EVT_LOCK_LOST;
-  assign event_data[SOURCE_LOCK].index = '0;
+  assign event_data[SOURCE_LOCK].index = i_lock.last_index;
   assign event_data[SOURCE_LOCK].seg_unit = i_lock.seg_unit;
 
   assign event_valid[SOURCE_COMMAND] = stop_accept;
@@ -559,6 +555,8 @@ module glj_ctrl
       .i_event          (event_data),
       .i_track_valid    (interval_live),
       .i_track          (i_interval),
+      .i_acq_valid      (acq_rec_valid),
+      .i_acq            (acq_rec),
       .i_gen            (gen_r),
       .m_axis_rec_tvalid(m_axis_rec_tvalid),
       .m_axis_rec_tready(m_axis_rec_tready),
@@ -575,12 +573,15 @@ module glj_ctrl
   logic [APB_DATA_W:0] dropped_sum;
 
   always_comb begin
-    irq_set                        = '0;
-    irq_set[IRQ_START_REFUSED_BIT] = start_live && i_start_event.refused;
-    irq_set[IRQ_LOCK_LOST_BIT]     = lock_lost;
-    irq_set[IRQ_REC_DROPPED_BIT]   = (rec_dropped != '0);
-    irq_set[IRQ_GAIN_LATE_BIT]     = i_late_event;
-    irq_set[IRQ_SATURATION_BIT]    = i_sat_event;
+    irq_set                          = '0;
+    irq_set[IRQ_START_REFUSED_BIT]   = start_live && i_start_event.refused;
+    irq_set[IRQ_LOCK_LOST_BIT]       = lock_lost;
+    irq_set[IRQ_REC_DROPPED_BIT]     = (rec_dropped != '0);
+    irq_set[IRQ_GAIN_LATE_BIT]       = i_late_event;
+    irq_set[IRQ_SATURATION_BIT]      = i_sat_event;
+    irq_set[IRQ_ACQ_DONE_BIT]        = acq_detected;
+    irq_set[IRQ_ACQ_FAILED_BIT]      = acq_failed;
+    irq_set[IRQ_CAPTURE_ABORTED_BIT] = acq_outcome_valid && acq_outcome_aborted;
   end
 
   assign dropped_sum = {1'b0, rec_dropped_r} + (APB_DATA_W + 1)'(rec_dropped);
@@ -595,34 +596,7 @@ module glj_ctrl
     end
   end
 
-  assign o_irq = |(irq_raw_r & irq_enable_r);
-
-  // ==========================================================================
-  // Configuration outputs
-  // ==========================================================================
-
-  assign o_loop_cfg.interval_n = interval_n_r;
-  assign o_loop_cfg.dll_kp = dll_kp_r;
-  assign o_loop_cfg.dll_ki = dll_ki_r;
-  assign o_loop_cfg.fll_kp_pullin = fll_kp_pullin_r;
-  assign o_loop_cfg.fll_ki_pullin = fll_ki_pullin_r;
-  assign o_loop_cfg.fll_kp_track = fll_kp_track_r;
-  assign o_loop_cfg.fll_ki_track = fll_ki_track_r;
-  assign o_loop_cfg.disc_gain = disc_gain_r;
-  assign o_loop_cfg.lock_threshold = lock_threshold_r;
-  assign o_loop_cfg.lock_max = lock_cfg_r[LOCK_CFG_LOCK_MAX_LSB+:LOCK_CFG_LOCK_MAX_W];
-  assign o_loop_cfg.freq_lock_threshold = freq_lock_threshold_r;
-
-  assign o_agc_cfg.setpoint = agc_setpoint_r;
-  assign o_agc_cfg.block_log2 = agc_cfg_r;
-  assign o_agc_cfg.kp = agc_gains_r[AGC_GAINS_KP_LSB+:AGC_GAINS_KP_W];
-  assign o_agc_cfg.ki = agc_gains_r[AGC_GAINS_KI_LSB+:AGC_GAINS_KI_W];
-  assign o_agc_cfg.sat_limit = agc_sat_r[AGC_SAT_LIMIT_LSB+:AGC_SAT_LIMIT_W];
-  assign o_agc_cfg.attack_step = agc_sat_r[AGC_SAT_ATTACK_STEP_LSB+:AGC_SAT_ATTACK_STEP_W];
-  assign o_agc_cfg.gain_min = agc_limits_r[AGC_LIMITS_GAIN_MIN_LSB+:AGC_LIMITS_GAIN_MIN_W];
-  assign o_agc_cfg.gain_max = agc_limits_r[AGC_LIMITS_GAIN_MAX_LSB+:AGC_LIMITS_GAIN_MAX_W];
-
-  assign o_agc_enable = agc_enable_r;
+  assign o_irq = |(irq_raw_r & irq_enable);
 
   // ==========================================================================
   // Assertions
@@ -632,24 +606,32 @@ module glj_ctrl
   logic unused_inputs;
   assign unused_inputs = ^{pprot, i_lock.loop_mode, i_lock.code_lock, i_lock.freq_lock};
 
-  a_pready_outside_reset :
-  assert property (@(posedge i_clk) i_rst_n |-> pready);
-
-  a_pready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !pready);
-
-  a_pslverr_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pslverr |-> access);
-
-  a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup));
-
   a_no_table_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_table_error)
   else $error("loop table entry missing");
 
   a_one_command_per_channel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_accept && stop_accept));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {start_accept, start_acq_accept, stop_accept}
+  ));
+
+  if (!ACQ_EN) begin : g_no_acq_checks
+    a_no_acquisition_without_build :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(start_acq_accept || reacquire_fire || acq_outcome_valid));
+  end
+
+  a_outcome_in_acquire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acq_outcome_valid |-> (state_r[acq_outcome_ch] == STATE_ACQUIRE));
+
+  a_handoff_while_starting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      handoff_valid |-> (state_r[handoff.ch] == STATE_STARTING));
+
+  a_reacquire_from_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reacquire_fire |-> (state_r[check_ch_r] == STATE_LOST));
 
   a_stop_is_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_send |-> stop_pending_r[stop_ch]);

@@ -1,6 +1,6 @@
 // ============================================================================
 // glj_ctrl_load.sv
-// START_AT jump queue, pipeline copy load and arm
+// Start queue, jumps, pipeline copy load and arm
 // ============================================================================
 
 module glj_ctrl_load
@@ -9,35 +9,40 @@ module glj_ctrl_load
 #(
     parameter int NUM_CHANNELS = 32
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_start_valid,
-    input  logic             [        CH_W-1:0] i_start_ch,
-    input  logic             [       GEN_W-1:0] i_gen           [NUM_CHANNELS],
-    input  logic             [NUM_CHANNELS-1:0] i_starting,
-    input  logic             [NUM_CHANNELS-1:0] i_stop_pending,
-    output logic             [        CH_W-1:0] o_cfg_ch,
-    input  glj_ctrl_ch_cfg_t                    i_cfg,
-    output logic                                o_jump_req_valid,
-    input  logic                                i_jump_req_ready,
-    output glj_jump_req_t                       o_jump_req,
-    input  logic                                i_jump_rsp_valid,
-    input  glj_jump_rsp_t                       i_jump_rsp,
-    output glj_cfg_wr_t                         o_cfg_wr,
-    output glj_arm_t                            o_arm
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_start_valid,
+    input  logic              [        CH_W-1:0] i_start_ch,
+    input  logic                                 i_start_acq,
+    input  logic                                 i_handoff_valid,
+    input  glj_ctrl_handoff_t                    i_handoff,
+    output logic                                 o_handoff_taken,
+    input  logic              [       GEN_W-1:0] i_gen           [NUM_CHANNELS],
+    input  logic              [NUM_CHANNELS-1:0] i_starting,
+    input  logic              [NUM_CHANNELS-1:0] i_stop_pending,
+    output logic              [        CH_W-1:0] o_cfg_ch,
+    input  glj_ctrl_ch_cfg_t                     i_cfg,
+    output logic                                 o_jump_req_valid,
+    input  logic                                 i_jump_req_ready,
+    output glj_jump_req_t                        o_jump_req,
+    input  logic                                 i_jump_rsp_valid,
+    input  glj_jump_rsp_t                        i_jump_rsp,
+    output glj_cfg_wr_t                          o_cfg_wr,
+    output glj_arm_t                             o_arm
 );
 
   localparam int QUEUE_COUNT_W = $clog2(NUM_CHANNELS + 1);
 
   // ==========================================================================
-  // Jump queue
+  // Start queue
   // ==========================================================================
 
   // A channel sits in the queue at most once. A STOP leaves its entry in
-  // place with the wait flag cleared, and a new START_AT of the channel
-  // reuses the entry, so the queue can never overflow.
+  // place with the wait flag cleared, and a new start of the channel reuses
+  // the entry, so the queue can never overflow.
   logic           [ NUM_CHANNELS-1:0] in_queue_r;
   logic           [ NUM_CHANNELS-1:0] wait_r;
+  logic           [ NUM_CHANNELS-1:0] acq_r;
   logic           [ NUM_CHANNELS-1:0] in_queue_nxt;
   logic           [ NUM_CHANNELS-1:0] wait_nxt;
 
@@ -52,6 +57,8 @@ module glj_ctrl_load
   logic           [         CH_W-1:0] load_ch_r;
   logic           [        GEN_W-1:0] load_gen_r;
   logic                               head_issue;
+  logic                               handoff_issue;
+  logic                               issue;
   logic                               head_discard;
   logic                               engine_free;
   logic                               load_live;
@@ -74,9 +81,14 @@ module glj_ctrl_load
       .o_count    (queue_count)
   );
 
+  // A handoff goes ahead of queued starts, because its start index is fixed.
   assign head_discard = !queue_empty && !(wait_r[queue_head] && i_starting[queue_head]);
-  assign head_issue = !queue_empty && !head_discard && (state_r == LOAD_IDLE) && engine_free;
+  assign handoff_issue = i_handoff_valid && (state_r == LOAD_IDLE) && engine_free;
+  assign head_issue = !queue_empty && !head_discard && (state_r == LOAD_IDLE) && engine_free &&
+      !i_handoff_valid;
+  assign issue = head_issue || handoff_issue;
   assign queue_pop = head_discard || head_issue;
+  assign o_handoff_taken = handoff_issue;
 
   always_comb begin
     in_queue_nxt = in_queue_r;
@@ -105,22 +117,52 @@ module glj_ctrl_load
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (i_start_valid) begin
+      acq_r[i_start_ch] <= i_start_acq;
+    end
+  end
+
   // ==========================================================================
   // Jump request and response
   // ==========================================================================
 
-  logic                       req_pending_r;
-  logic                       inflight_r;
-  glj_jump_req_t              req_r;
-  logic                       rsp_match;
-  logic                       rsp_seen_r;
-  logic          [LFSR_W-1:0] rsp_state_i_r;
-  logic          [LFSR_W-1:0] rsp_state_q_r;
-  logic          [CHIP_W-1:0] first_chip_r;
-  logic          [      31:0] offset_r;
+  logic                           req_pending_r;
+  logic                           inflight_r;
+  glj_jump_req_t                  req_r;
+  logic                           rsp_match;
+  logic                           rsp_seen_r;
+  logic             [ LFSR_W-1:0] rsp_state_i_r;
+  logic             [ LFSR_W-1:0] rsp_state_q_r;
+  logic             [ CHIP_W-1:0] first_chip_r;
+  logic             [       31:0] offset_r;
+  logic             [INDEX_W-1:0] arm_index_r;
+  logic                           load_acq_r;
+  logic             [   CH_W-1:0] issue_ch;
+  logic             [  GEN_W-1:0] issue_gen;
+  logic                           issue_acq;
+  glj_ctrl_ch_cfg_t               issue_cfg;
 
   assign engine_free = !req_pending_r && !inflight_r;
-  assign o_cfg_ch = (state_r == LOAD_IDLE) ? queue_head : load_ch_r;
+  assign issue_ch = i_handoff_valid ? i_handoff.ch : queue_head;
+  assign issue_gen = i_handoff_valid ? i_handoff.gen : i_gen[queue_head];
+  assign issue_acq = !i_handoff_valid && acq_r[queue_head];
+  assign o_cfg_ch = (state_r == LOAD_IDLE) ? issue_ch : load_ch_r;
+
+  // A handoff starts at the index and code phase found by the search, and an
+  // acquisition start at code phase 0.
+  always_comb begin
+    issue_cfg = i_cfg;
+    if (i_handoff_valid) begin
+      issue_cfg.start_index = i_handoff.index;
+      issue_cfg.start_chip  = i_handoff.chip;
+      issue_cfg.start_frac  = i_handoff.frac;
+    end else if (issue_acq) begin
+      issue_cfg.start_chip = '0;
+      issue_cfg.start_frac = '0;
+    end
+  end
+
   assign load_live = (i_gen[load_ch_r] == load_gen_r) && i_starting[load_ch_r];
   assign rsp_match   = i_jump_rsp_valid && inflight_r && (state_r != LOAD_IDLE) &&
       (i_jump_rsp.ch == load_ch_r) && (i_jump_rsp.gen == load_gen_r);
@@ -130,7 +172,7 @@ module glj_ctrl_load
       req_pending_r <= 1'b0;
       inflight_r    <= 1'b0;
     end else begin
-      if (head_issue) begin
+      if (issue && !issue_acq) begin
         req_pending_r <= 1'b1;
       end else if (i_jump_req_ready) begin
         req_pending_r <= 1'b0;
@@ -143,21 +185,26 @@ module glj_ctrl_load
     end
   end
 
-  // The request is built from the queue head on the clock it is issued.
+  // The request is built on the clock it is issued. An acquisition start
+  // needs no jump, because the states of chip 0 are the seeds.
   always_ff @(posedge i_clk) begin
-    if (head_issue) begin
-      req_r.ch     <= queue_head;
-      req_r.gen    <= i_gen[queue_head];
-      req_r.degree <= i_cfg.degree;
-      req_r.poly_i <= i_cfg.poly_i;
-      req_r.poly_q <= i_cfg.poly_q;
-      req_r.seed_i <= i_cfg.seed_i;
-      req_r.seed_q <= i_cfg.seed_q;
-      req_r.chip   <= first_chip(i_cfg);
-      load_ch_r    <= queue_head;
-      load_gen_r   <= i_gen[queue_head];
-      first_chip_r <= first_chip(i_cfg);
-      offset_r     <= start_offset(i_cfg.start_frac);
+    if (issue) begin
+      req_r.ch      <= issue_ch;
+      req_r.gen     <= issue_gen;
+      req_r.degree  <= issue_cfg.degree;
+      req_r.poly_i  <= issue_cfg.poly_i;
+      req_r.poly_q  <= issue_cfg.poly_q;
+      req_r.seed_i  <= issue_cfg.seed_i;
+      req_r.seed_q  <= issue_cfg.seed_q;
+      req_r.chip    <= first_chip(issue_cfg);
+      load_ch_r     <= issue_ch;
+      load_gen_r    <= issue_gen;
+      load_acq_r    <= issue_acq;
+      first_chip_r  <= first_chip(issue_cfg);
+      offset_r      <= start_offset(issue_cfg.start_frac);
+      arm_index_r   <= issue_cfg.start_index;
+      rsp_state_i_r <= issue_cfg.seed_i;
+      rsp_state_q_r <= issue_cfg.seed_q;
     end
     if (rsp_match) begin
       rsp_state_i_r <= i_jump_rsp.state_i;
@@ -178,13 +225,13 @@ module glj_ctrl_load
   logic                             rsp_ready;
 
   assign last_step = (step_r == LOAD_STEP_W'(LOAD_STEPS - 1));
-  assign rsp_ready = rsp_seen_r || rsp_match;
+  assign rsp_ready = rsp_seen_r || rsp_match || load_acq_r;
 
   always_comb begin
     state_nxt = state_r;
     case (state_r)
       LOAD_IDLE: begin
-        if (head_issue) begin
+        if (issue) begin
           state_nxt = LOAD_CONFIG;
         end
       end
@@ -325,13 +372,14 @@ module glj_ctrl_load
   end
 
   always_ff @(posedge i_clk) begin
-    cfg_wr_r.ch    <= cfg_wr_nxt.ch;
-    cfg_wr_r.field <= cfg_wr_nxt.field;
-    cfg_wr_r.data  <= cfg_wr_nxt.data;
-    arm_r.ch       <= load_ch_r;
-    arm_r.gen      <= load_gen_r;
-    arm_r.run      <= RUN_TRACK;
-    arm_r.index    <= i_cfg.start_index;
+    cfg_wr_r.ch       <= cfg_wr_nxt.ch;
+    cfg_wr_r.field    <= cfg_wr_nxt.field;
+    cfg_wr_r.data     <= cfg_wr_nxt.data;
+    arm_r.ch          <= load_ch_r;
+    arm_r.gen         <= load_gen_r;
+    arm_r.run         <= load_acq_r ? RUN_ACQ : RUN_TRACK;
+    arm_r.next_sample <= load_acq_r;
+    arm_r.index       <= load_acq_r ? '0 : arm_index_r;
   end
 
   assign o_cfg_wr = cfg_wr_r;
@@ -364,7 +412,10 @@ module glj_ctrl_load
 
   a_arm_for_live_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      arm_nxt |-> (rsp_seen_r && i_starting[load_ch_r]));
+      arm_nxt |-> ((rsp_seen_r || load_acq_r) && i_starting[load_ch_r]));
+
+  a_handoff_not_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_issue && handoff_issue));
 `endif
 
 endmodule

@@ -29,6 +29,7 @@ package glj_ctrl_pkg;
     logic [INDEX_W-1:0]      start_index;
     logic [CHIP_W-1:0]       start_chip;
     logic [PHASE_FRAC_W-1:0] start_frac;
+    logic [ACQ_WINDOW_W-1:0] acq_window;
   } glj_ctrl_ch_cfg_t;
 
   localparam glj_ctrl_ch_cfg_t CH_CFG_RESET = '{
@@ -42,7 +43,8 @@ package glj_ctrl_pkg;
       nco_freq: '0,
       start_index: '0,
       start_chip: '0,
-      start_frac: '0
+      start_frac: '0,
+      acq_window: '0
   };
 
   // ==========================================================================
@@ -75,6 +77,9 @@ package glj_ctrl_pkg;
     SEL_AGC_GAINS,
     SEL_AGC_SAT,
     SEL_AGC_LIMITS,
+    SEL_ACQ_CFG,
+    SEL_ACQ_THRESHOLD,
+    SEL_ACQ_TIMEOUT,
     SEL_CH_COMMAND,
     SEL_CH_STATUS,
     SEL_CH_POLY_I,
@@ -87,6 +92,7 @@ package glj_ctrl_pkg;
     SEL_CH_START_INDEX,
     SEL_CH_START_CHIP,
     SEL_CH_START_FRAC,
+    SEL_CH_ACQ_WINDOW,
     SEL_CH_SAMPLE_INDEX,
     SEL_CH_AGC_GAIN,
     SEL_CH_AGC_COUNTS
@@ -118,6 +124,9 @@ package glj_ctrl_pkg;
       REG_AGC_GAINS:           return SEL_AGC_GAINS;
       REG_AGC_SAT:             return SEL_AGC_SAT;
       REG_AGC_LIMITS:          return SEL_AGC_LIMITS;
+      REG_ACQ_CFG:             return SEL_ACQ_CFG;
+      REG_ACQ_THRESHOLD:       return SEL_ACQ_THRESHOLD;
+      REG_ACQ_TIMEOUT:         return SEL_ACQ_TIMEOUT;
       default:                 return SEL_NONE;
     endcase
   endfunction
@@ -136,6 +145,7 @@ package glj_ctrl_pkg;
       REG_CH_START_INDEX:  return SEL_CH_START_INDEX;
       REG_CH_START_CHIP:   return SEL_CH_START_CHIP;
       REG_CH_START_FRAC:   return SEL_CH_START_FRAC;
+      REG_CH_ACQ_WINDOW:   return SEL_CH_ACQ_WINDOW;
       REG_CH_SAMPLE_INDEX: return SEL_CH_SAMPLE_INDEX;
       REG_CH_AGC_GAIN:     return SEL_CH_AGC_GAIN;
       REG_CH_AGC_COUNTS:   return SEL_CH_AGC_COUNTS;
@@ -149,7 +159,7 @@ package glj_ctrl_pkg;
   endfunction
 
   function automatic logic sel_channel_cfg(glj_ctrl_sel_e sel);
-    return sel inside {[SEL_CH_POLY_I : SEL_CH_START_FRAC]};
+    return sel inside {[SEL_CH_POLY_I : SEL_CH_ACQ_WINDOW]};
   endfunction
 
   // ==========================================================================
@@ -190,6 +200,88 @@ package glj_ctrl_pkg;
   endfunction
 
   // ==========================================================================
+  // Acquisition
+  // ==========================================================================
+
+  localparam int ACQ_ATTEMPT_W = ACQ_CFG_RETRIES_W;
+  localparam int ACQ_BATCH_HALF_CHIPS = 256;
+  localparam int ACQ_MAX_BATCHES = 2 * ACQ_MAX_WINDOW / ACQ_BATCH_HALF_CHIPS;
+  localparam int ACQ_BATCH_COUNT_W = $clog2(ACQ_MAX_BATCHES + 1);
+  localparam int ACQ_HANDOFF_MAX = ACQ_CAPTURE_SAMPLES + ACQ_MAX_BATCHES * ACQ_BATCH_CLOCKS +
+      ACQ_HANDOFF_MARGIN;
+  localparam int ACQ_HANDOFF_W = $clog2(ACQ_HANDOFF_MAX + 1);
+  localparam int ACQ_QUARTER_W = ACQ_POS_W + 1;
+  localparam int ACQ_SHIFT_MAX = (1 << ACQ_SHIFT_W) - 1;
+
+  // 1 <= W <= min(4096, P)
+  function automatic logic acq_window_valid(glj_ctrl_ch_cfg_t cfg);
+    return (cfg.acq_window >= ACQ_WINDOW_W'(CH_ACQ_WINDOW_MIN)) &&
+        (cfg.acq_window <= ACQ_WINDOW_W'(CH_ACQ_WINDOW_MAX)) &&
+        (CHIP_W'(cfg.acq_window) <= cfg.period);
+  endfunction
+
+  function automatic logic acq_cfg_valid(glj_ctrl_ch_cfg_t cfg,
+                                         logic [INTERVAL_N_VALUE_W-1:0] interval_n);
+    return cfg_valid(cfg, interval_n) && acq_window_valid(cfg);
+  endfunction
+
+  // Batches of 256 half-chip hypotheses for W chips, ceil(2W / 256)
+  function automatic logic [ACQ_BATCH_COUNT_W-1:0] acq_batches(logic [ACQ_WINDOW_W-1:0] window);
+    logic [ACQ_WINDOW_W:0] half_chips;
+    half_chips = {window, 1'b0} + (ACQ_WINDOW_W + 1)'(ACQ_BATCH_HALF_CHIPS - 1);
+    return ACQ_BATCH_COUNT_W'(half_chips >> $clog2(ACQ_BATCH_HALF_CHIPS));
+  endfunction
+
+  // Handoff distance L_H in samples for a number of batches, evaluated on
+  // constants only
+  function automatic logic [ACQ_HANDOFF_W-1:0] acq_handoff_distance(int batches);
+    return ACQ_HANDOFF_W'(ACQ_CAPTURE_SAMPLES + batches * ACQ_BATCH_CLOCKS + ACQ_HANDOFF_MARGIN);
+  endfunction
+
+  // Smallest AGC setpoint for each capture shift k: the setpoint implies a
+  // noise deviation sigma per component with log2(sigma) = setpoint / 385.318
+  // - 1/2, and the shift floor(log2(sigma)) - 1 puts the step in
+  // [sigma/4, sigma/2]. The limit is ceil(385.318 (k + 1.5)).
+  localparam longint SETPOINT_PER_OCTAVE_E4 = 3853183;
+
+  function automatic int acq_shift_limit(int shift);
+    return int'(((2 * longint'(shift) + 3) * SETPOINT_PER_OCTAVE_E4 + 19999) / 20000);
+  endfunction
+
+  function automatic logic [ACQ_SHIFT_W-1:0] acq_shift(logic signed [GAIN_W-1:0] setpoint);
+    logic [ACQ_SHIFT_W-1:0] shift;
+    shift = '0;
+    for (int k = 1; k <= ACQ_SHIFT_MAX; k++) begin
+      if (int'(setpoint) >= acq_shift_limit(k)) begin
+        shift = ACQ_SHIFT_W'(k);
+      end
+    end
+    return shift;
+  endfunction
+
+  // Handoff start handed to the loader: index S, chip and fraction of phi_S
+  typedef struct packed {
+    logic [CH_W-1:0]         ch;
+    logic [GEN_W-1:0]        gen;
+    logic [INDEX_W-1:0]      index;
+    logic [CHIP_W-1:0]       chip;
+    logic [PHASE_FRAC_W-1:0] frac;
+  } glj_ctrl_handoff_t;
+
+  typedef enum logic [1:0] {
+    ACQ_OUT_DETECTED,
+    ACQ_OUT_RETRY,
+    ACQ_OUT_FAILED
+  } glj_ctrl_acq_outcome_e;
+
+  typedef enum logic [2:0] {
+    HANDOFF_IDLE,
+    HANDOFF_REMAINDER,
+    HANDOFF_SUM,
+    HANDOFF_OFFER
+  } glj_ctrl_handoff_e;
+
+  // ==========================================================================
   // Start sequence
   // ==========================================================================
 
@@ -222,7 +314,49 @@ package glj_ctrl_pkg;
   localparam int SOURCE_LOCK = 1;
   localparam int SOURCE_COMMAND = 2;
   localparam int SOURCE_TRACK = 3;
-  localparam int RECORD_SOURCES = 4;
+  localparam int SOURCE_ACQ = 4;
+  localparam int RECORD_SOURCES = 5;
+  localparam int MAX_RECORD_WORDS = 3;
+  localparam int RECORD_WORDS_W = 2;
+
+  // Acquisition result as recorded, with the attempt number. The record of a
+  // final failed attempt ends the run.
+  typedef struct packed {
+    glj_acq_result_t          result;
+    logic [ACQ_ATTEMPT_W-1:0] attempt;
+    logic                     ends_run;
+  } glj_ctrl_acq_rec_t;
+
+  // Acquisition record words, to move into glj_pkg with the other layouts
+  typedef struct packed {
+    glj_rec_type_e            rec_type;
+    logic [CH_W-1:0]          ch;
+    logic [GEN_W-1:0]         gen;
+    logic                     detected;
+    logic                     aborted;
+    logic                     gain_change;
+    logic [ACQ_ATTEMPT_W-1:0] attempt;
+    logic [ACQ_NOISE_W-1:0]   noise_sum;
+    logic [INDEX_W-1:0]       s0;
+    logic [5:0]               reserved0;
+    logic [CHIP_W:0]          h0;
+  } glj_ctrl_rec_acq0_t;
+
+  typedef struct packed {
+    logic [ACQ_ENERGY_W-1:0] energy0;
+    logic [ACQ_ENERGY_W-1:0] energy1;
+    logic [ACQ_ENERGY_W-1:0] energy2;
+    logic [ACQ_ENERGY_W-1:0] energy3;
+  } glj_ctrl_rec_acq1_t;
+
+  typedef struct packed {
+    logic [15:0]          cells;
+    logic [3:0]           reserved0;
+    logic [ACQ_POS_W-1:0] position0;
+    logic [ACQ_POS_W-1:0] position1;
+    logic [ACQ_POS_W-1:0] position2;
+    logic [ACQ_POS_W-1:0] position3;
+  } glj_ctrl_rec_acq2_t;
 
   // Events that end a run pass the generation check on the way out, because
   // they carry the generation of the run they ended.
@@ -255,6 +389,42 @@ package glj_ctrl_pkg;
     word.freq_lock     = result.freq_lock;
     word.prompt_mag    = result.prompt_mag;
     word.ref_index     = result.ref_index;
+    return word;
+  endfunction
+
+  function automatic logic [REC_W-1:0] acq_word0(glj_ctrl_acq_rec_t record);
+    glj_ctrl_rec_acq0_t word;
+    word             = '0;
+    word.rec_type    = REC_ACQ;
+    word.ch          = record.result.ch;
+    word.gen         = record.result.gen;
+    word.detected    = record.result.detected;
+    word.aborted     = record.result.aborted;
+    word.gain_change = record.result.gain_change;
+    word.attempt     = record.attempt;
+    word.noise_sum   = record.result.noise_sum;
+    word.s0          = record.result.s0;
+    word.h0          = record.result.h0;
+    return word;
+  endfunction
+
+  function automatic logic [REC_W-1:0] acq_word1(glj_ctrl_acq_rec_t record);
+    glj_ctrl_rec_acq1_t word;
+    word.energy0 = record.result.peaks[0].energy;
+    word.energy1 = record.result.peaks[1].energy;
+    word.energy2 = record.result.peaks[2].energy;
+    word.energy3 = record.result.peaks[3].energy;
+    return word;
+  endfunction
+
+  function automatic logic [REC_W-1:0] acq_word2(glj_ctrl_acq_rec_t record);
+    glj_ctrl_rec_acq2_t word;
+    word           = '0;
+    word.cells     = record.result.cells;
+    word.position0 = record.result.peaks[0].position;
+    word.position1 = record.result.peaks[1].position;
+    word.position2 = record.result.peaks[2].position;
+    word.position3 = record.result.peaks[3].position;
     return word;
   endfunction
 

@@ -58,6 +58,7 @@ module glj_head
   glj_run_e               run_r          [NUM_CHANNELS];
   logic     [  GEN_W-1:0] gen_r          [NUM_CHANNELS];
   logic                   armed_r        [NUM_CHANNELS];
+  logic                   armed_next_r   [NUM_CHANNELS];
   logic     [INDEX_W-1:0] armed_index_r  [NUM_CHANNELS];
   logic     [  GEN_W-1:0] armed_gen_r    [NUM_CHANNELS];
   glj_run_e               armed_run_r    [NUM_CHANNELS];
@@ -66,6 +67,7 @@ module glj_head
   glj_run_e               run_nxt        [NUM_CHANNELS];
   logic     [  GEN_W-1:0] gen_nxt        [NUM_CHANNELS];
   logic                   armed_nxt      [NUM_CHANNELS];
+  logic                   armed_next_nxt [NUM_CHANNELS];
   logic     [INDEX_W-1:0] armed_index_nxt[NUM_CHANNELS];
   logic     [  GEN_W-1:0] armed_gen_nxt  [NUM_CHANNELS];
   glj_run_e               armed_run_nxt  [NUM_CHANNELS];
@@ -77,6 +79,7 @@ module glj_head
   logic                   sample_valid;
   logic     [INDEX_W-1:0] sample_index;
   logic     [INDEX_W-1:0] distance;
+  logic                   index_hit;
   logic                   start_hit;
   logic                   start_refused;
   glj_run_e               run_now;
@@ -95,10 +98,13 @@ module glj_head
     assign sample_valid = in_valid_r;
   end
 
+  // An arm for the next sample starts on whatever index comes and is never
+  // refused.
   assign sample_index  = index_r[slot];
   assign distance      = armed_index_r[slot] - sample_index;
-  assign start_hit     = armed_r[slot] && (armed_index_r[slot] == sample_index);
-  assign start_refused = armed_r[slot] && distance[INDEX_W-1];
+  assign index_hit     = armed_next_r[slot] || (armed_index_r[slot] == sample_index);
+  assign start_hit     = armed_r[slot] && index_hit;
+  assign start_refused = armed_r[slot] && !armed_next_r[slot] && distance[INDEX_W-1];
   assign run_now       = start_hit ? armed_run_r[slot] : run_r[slot];
   assign gen_now       = start_hit ? armed_gen_r[slot] : gen_r[slot];
 
@@ -113,6 +119,7 @@ module glj_head
     run_nxt         = run_r;
     gen_nxt         = gen_r;
     armed_nxt       = armed_r;
+    armed_next_nxt  = armed_next_r;
     armed_index_nxt = armed_index_r;
     armed_gen_nxt   = armed_gen_r;
     armed_run_nxt   = armed_run_r;
@@ -130,6 +137,7 @@ module glj_head
 
     if (i_arm.valid) begin
       armed_nxt[arm_slot]       = 1'b1;
+      armed_next_nxt[arm_slot]  = i_arm.next_sample;
       armed_index_nxt[arm_slot] = i_arm.index;
       armed_gen_nxt[arm_slot]   = i_arm.gen;
       armed_run_nxt[arm_slot]   = i_arm.run;
@@ -149,6 +157,7 @@ module glj_head
         run_r[ch]         <= RUN_OFF;
         gen_r[ch]         <= '0;
         armed_r[ch]       <= 1'b0;
+        armed_next_r[ch]  <= 1'b0;
         armed_index_r[ch] <= '0;
         armed_gen_r[ch]   <= '0;
         armed_run_r[ch]   <= RUN_OFF;
@@ -158,6 +167,7 @@ module glj_head
       run_r         <= run_nxt;
       gen_r         <= gen_nxt;
       armed_r       <= armed_nxt;
+      armed_next_r  <= armed_next_nxt;
       armed_index_r <= armed_index_nxt;
       armed_gen_r   <= armed_gen_nxt;
       armed_run_r   <= armed_run_nxt;
@@ -196,7 +206,7 @@ module glj_head
     start_event_r.ch      <= in_ch_r;
     start_event_r.gen     <= armed_gen_r[slot];
     start_event_r.refused <= start_refused;
-    start_event_r.index   <= armed_index_r[slot];
+    start_event_r.index   <= armed_next_r[slot] ? sample_index : armed_index_r[slot];
   end
 
   assign o_head        = head_r;

@@ -243,6 +243,7 @@ package glj_pkg;
     logic [GEN_W-1:0] gen;
     glj_loop_e loop_mode;
     logic [UNIT_W-1:0] seg_unit;
+    logic [INDEX_W-1:0] last_index;
     logic code_lock;
     logic freq_lock;
     logic [7:0] lock_count;
@@ -317,6 +318,7 @@ package glj_pkg;
     logic [CH_W-1:0] ch;
     logic [GEN_W-1:0] gen;
     glj_run_e run;
+    logic next_sample;
     logic [INDEX_W-1:0] index;
   } glj_arm_t;
 
@@ -428,5 +430,70 @@ package glj_pkg;
     logic [UNIT_W-1:0] seg_unit;
     logic [47:0] reserved2;
   } glj_rec_event_t;
+
+  // ==========================================================================
+  // Acquisition (glj_ctrl to glj_acq and back)
+  // ==========================================================================
+
+  localparam int ACQ_CAPTURE_SAMPLES = 8192;
+  localparam int ACQ_CELLS = 256;
+  localparam int ACQ_DWELL_SAMPLES = 512;
+  localparam int ACQ_DWELLS = 16;
+  localparam int ACQ_WINDOW_W = 13;
+  localparam int ACQ_MAX_WINDOW = 4096;
+  localparam int ACQ_PEAKS = 4;
+  localparam int ACQ_ENERGY_W = 32;
+  localparam int ACQ_NOISE_W = 44;
+  localparam int ACQ_POS_W = CHIP_W + 2;
+  localparam int ACQ_SHIFT_W = 4;
+  localparam int ACQ_THRESHOLD_W = 16;
+  localparam int ACQ_TIMEOUT_W = 16;
+
+  // Worst-case clocks of one 256-hypothesis batch, including its replica
+  // jump; the handoff distance L_H(W) is built from it
+  localparam int ACQ_BATCH_CLOCKS = 8704;
+  localparam int ACQ_HANDOFF_MARGIN = 512;
+
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    logic [GEN_W-1:0] gen;
+    logic [INDEX_W-1:0] start_index;
+    logic [ACQ_WINDOW_W-1:0] window;
+    logic [CHIP_W-1:0] offset;
+    logic [CHIP_W-1:0] period;
+    logic [DEGREE_W-1:0] degree;
+    logic [LFSR_W-1:0] poly_i;
+    logic [LFSR_W-1:0] poly_q;
+    logic [LFSR_W-1:0] seed_i;
+    logic [LFSR_W-1:0] seed_q;
+    logic [ACQ_SHIFT_W-1:0] shift;
+    logic [ACQ_THRESHOLD_W-1:0] threshold;
+    logic [ACQ_TIMEOUT_W-1:0] timeout;
+  } glj_acq_cmd_t;
+
+  typedef struct packed {
+    logic [ACQ_POS_W-1:0] position;
+    logic [ACQ_ENERGY_W-1:0] energy;
+  } glj_acq_peak_t;
+
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    logic [GEN_W-1:0] gen;
+    logic aborted;
+    logic detected;
+    logic gain_change;
+    logic [INDEX_W-1:0] s0;
+    logic [CHIP_W:0] h0;
+    logic [ACQ_NOISE_W-1:0] noise_sum;
+    logic [15:0] cells;
+    glj_acq_peak_t [ACQ_PEAKS-1:0] peaks;
+  } glj_acq_result_t;
+
+  // Gain word taken by the channelizer, for the capture's gain-change flag
+  typedef struct packed {
+    logic valid;
+    logic [CH_W-1:0] ch;
+    logic [GAIN_INDEX_W-1:0] index;
+  } glj_gain_taken_t;
 
 endpackage

@@ -54,6 +54,9 @@ package glj_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_AGC_GAINS = 12'h05C;
   localparam logic [APB_ADDR_W-1:0] REG_AGC_SAT = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_AGC_LIMITS = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_CFG = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_THRESHOLD = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_TIMEOUT = 12'h078;
 
   // ==========================================================================
   // Channel bank, offsets within the bank
@@ -77,6 +80,7 @@ package glj_reg_pkg;
   localparam logic [CH_BANK_OFFSET_W-1:0] REG_CH_SAMPLE_INDEX = 6'h30;
   localparam logic [CH_BANK_OFFSET_W-1:0] REG_CH_AGC_GAIN = 6'h34;
   localparam logic [CH_BANK_OFFSET_W-1:0] REG_CH_AGC_COUNTS = 6'h38;
+  localparam logic [CH_BANK_OFFSET_W-1:0] REG_CH_ACQ_WINDOW = 6'h3C;
 
   // ==========================================================================
   // Constant and reset values
@@ -98,10 +102,13 @@ package glj_reg_pkg;
   localparam logic [APB_DATA_W-1:0] FREQ_LOCK_THRESHOLD_RESET = 32'h0001_0000;
   localparam logic [APB_DATA_W-1:0] AGC_ENABLE_RESET = 32'h0000_0000;
   localparam logic [APB_DATA_W-1:0] AGC_SETPOINT_RESET = 32'd4818;
-  localparam logic [APB_DATA_W-1:0] AGC_CFG_RESET = 32'h0000_000A;
-  localparam logic [APB_DATA_W-1:0] AGC_GAINS_RESET = 32'h0000_0100;
+  localparam logic [APB_DATA_W-1:0] AGC_CFG_RESET = 32'h0000_0008;
+  localparam logic [APB_DATA_W-1:0] AGC_GAINS_RESET = 32'h0000_0060;
   localparam logic [APB_DATA_W-1:0] AGC_SAT_RESET = 32'h00C0_0010;
   localparam logic [APB_DATA_W-1:0] AGC_LIMITS_RESET = 32'h7FFF_8000;
+  localparam logic [APB_DATA_W-1:0] ACQ_CFG_RESET = 32'h0000_0002;
+  localparam logic [APB_DATA_W-1:0] ACQ_THRESHOLD_RESET = 32'h0000_2940;
+  localparam logic [APB_DATA_W-1:0] ACQ_TIMEOUT_RESET = 32'h0000_FFFF;
   localparam logic [APB_DATA_W-1:0] CH_CODE_RESET = 32'h0000_0800;
 
   // ==========================================================================
@@ -146,6 +153,12 @@ package glj_reg_pkg;
   localparam int AGC_LIMITS_GAIN_MAX_LSB = 16;
   localparam int AGC_LIMITS_GAIN_MAX_W = 16;
 
+  localparam int ACQ_CFG_RETRIES_LSB = 0;
+  localparam int ACQ_CFG_RETRIES_W = 4;
+  localparam int ACQ_CFG_AUTO_REACQUIRE_BIT = 8;
+  localparam int ACQ_THRESHOLD_VALUE_W = 16;
+  localparam int ACQ_TIMEOUT_VALUE_W = 16;
+
   localparam int CH_COMMAND_START_AT_BIT = 0;
   localparam int CH_COMMAND_START_ACQ_BIT = 1;
   localparam int CH_COMMAND_STOP_BIT = 2;
@@ -175,6 +188,10 @@ package glj_reg_pkg;
   localparam int CH_AGC_COUNTS_LATE_W = 16;
   localparam int CH_AGC_COUNTS_REPLACED_LSB = 16;
   localparam int CH_AGC_COUNTS_REPLACED_W = 16;
+
+  localparam int CH_ACQ_WINDOW_W = 13;
+  localparam int CH_ACQ_WINDOW_MIN = 1;
+  localparam int CH_ACQ_WINDOW_MAX = 4096;
 
   // ==========================================================================
   // Channel states

@@ -42,6 +42,7 @@ package glj_ctrl_tb_pkg;
   localparam int CH_SAMPLE_INDEX = 'h30;
   localparam int CH_AGC_GAIN = 'h34;
   localparam int CH_AGC_COUNTS = 'h38;
+  localparam int CH_ACQ_WINDOW = 'h3C;
 
   localparam int IRQ_STATUS = 'h010;
   localparam int IRQ_ENABLE = 'h014;
@@ -50,6 +51,10 @@ package glj_ctrl_tb_pkg;
   localparam int INTERVAL_N = 'h020;
   localparam int LOCK_CFG = 'h044;
   localparam int AGC_ENABLE = 'h050;
+  localparam int AGC_SETPOINT = 'h054;
+  localparam int ACQ_CFG = 'h070;
+  localparam int ACQ_THRESHOLD = 'h074;
+  localparam int ACQ_TIMEOUT = 'h078;
 
   localparam int CMD_START_AT = 1;
   localparam int CMD_START_ACQ = 2;
@@ -57,6 +62,7 @@ package glj_ctrl_tb_pkg;
 
   localparam int ST_IDLE = 0;
   localparam int ST_STARTING = 1;
+  localparam int ST_ACQUIRE = 2;
   localparam int ST_PULLIN = 3;
   localparam int ST_TRACK = 4;
   localparam int ST_LOST = 5;
@@ -72,6 +78,14 @@ package glj_ctrl_tb_pkg;
   localparam int IRQ_BIT_DROPPED = 2;
   localparam int IRQ_BIT_LATE = 3;
   localparam int IRQ_BIT_SAT = 4;
+  localparam int IRQ_BIT_ACQ_DONE = 5;
+  localparam int IRQ_BIT_ACQ_FAILED = 6;
+  localparam int IRQ_BIT_ABORTED = 7;
+
+  // Acquisition constants of the specification
+  localparam int ACQ_CAPTURE = 8192;
+  localparam int ACQ_BATCH = 8704;
+  localparam int ACQ_MARGIN = 512;
 
   function automatic void global_regs(ref reg_info_t regs[$], input int num_channels,
                                       input bit acq_en, input bit fll_en);
@@ -99,10 +113,13 @@ package glj_ctrl_tb_pkg;
     regs.push_back('{"AGC_ENABLE", 'h050, ACCESS_RW, 0,
                    (num_channels == 32) ? 32'hFFFFFFFF : ((32'd1 << num_channels) - 1)});
     regs.push_back('{"AGC_SETPOINT", 'h054, ACCESS_RW, 4818, 32'h0000FFFF});
-    regs.push_back('{"AGC_CFG", 'h058, ACCESS_RW, 32'h0000000A, 32'h0000000F});
-    regs.push_back('{"AGC_GAINS", 'h05C, ACCESS_RW, 32'h00000100, 32'hFFFFFFFF});
+    regs.push_back('{"AGC_CFG", 'h058, ACCESS_RW, 32'h00000008, 32'h0000000F});
+    regs.push_back('{"AGC_GAINS", 'h05C, ACCESS_RW, 32'h00000060, 32'hFFFFFFFF});
     regs.push_back('{"AGC_SAT", 'h060, ACCESS_RW, 32'h00C00010, 32'hFFFFFFFF});
     regs.push_back('{"AGC_LIMITS", 'h064, ACCESS_RW, 32'h7FFF8000, 32'hFFFFFFFF});
+    regs.push_back('{"ACQ_CFG", 'h070, ACCESS_RW, 32'h00000002, 32'h0000010F});
+    regs.push_back('{"ACQ_THRESHOLD", 'h074, ACCESS_RW, 32'h00002940, 32'h0000FFFF});
+    regs.push_back('{"ACQ_TIMEOUT", 'h078, ACCESS_RW, 32'h0000FFFF, 32'h0000FFFF});
   endfunction
 
   function automatic void channel_regs(ref reg_info_t regs[$]);
@@ -122,6 +139,7 @@ package glj_ctrl_tb_pkg;
     regs.push_back('{"CH_SAMPLE_INDEX", CH_SAMPLE_INDEX, ACCESS_RO, 0, 32'hFFFFFFFF});
     regs.push_back('{"CH_AGC_GAIN", CH_AGC_GAIN, ACCESS_RO, 0, 32'h0000FFFF});
     regs.push_back('{"CH_AGC_COUNTS", CH_AGC_COUNTS, ACCESS_RO, 0, 32'hFFFFFFFF});
+    regs.push_back('{"CH_ACQ_WINDOW", CH_ACQ_WINDOW, ACCESS_RW, 0, 32'h00001FFF});
   endfunction
 
   // ==========================================================================
@@ -165,6 +183,46 @@ package glj_ctrl_tb_pkg;
   endfunction
 
   // ==========================================================================
+  // Acquisition arithmetic
+  // ==========================================================================
+
+  // Handoff distance L_H(W) in samples
+  function automatic longint unsigned handoff_distance(int window);
+    return ACQ_CAPTURE + ((2 * window + 255) / 256) * ACQ_BATCH + ACQ_MARGIN;
+  endfunction
+
+  // Capture shift implied by the AGC setpoint: floor(log2(sigma)) - 1, with
+  // sigma^2 = P_B / 2 and P_B = 10^(setpoint / 640)
+  function automatic int capture_shift(int setpoint);
+    real sigma_log2;
+    int  shift;
+    sigma_log2 = (real'(setpoint) / 640.0 / $log10(2.0) - 1.0) / 2.0;
+    shift = int'($floor(sigma_log2)) - 1;
+    if (shift < 0) begin
+      shift = 0;
+    end
+    if (shift > 15) begin
+      shift = 15;
+    end
+    return shift;
+  endfunction
+
+  typedef struct {
+    int unsigned     ch;
+    int unsigned     gen;
+    bit              detected;
+    bit              aborted;
+    bit              gain_change;
+    int unsigned     attempt;
+    longint unsigned noise_sum;
+    int unsigned     s0;
+    int unsigned     h0;
+    int unsigned     cells;
+    int unsigned     position[4];
+    int unsigned     energy[4];
+  } acq_outcome_t;
+
+  // ==========================================================================
   // Record words from the specification tables
   // ==========================================================================
 
@@ -173,7 +231,7 @@ package glj_ctrl_tb_pkg;
   typedef struct {
     int    ch;
     int    words;
-    word_t word[2];
+    word_t word[3];
   } record_t;
 
   function automatic record_t event_record(int ch, int gen, int code, int unsigned index,
@@ -183,6 +241,7 @@ package glj_ctrl_tb_pkg;
     record.words            = 1;
     record.word[0]          = '0;
     record.word[1]          = '0;
+    record.word[2]          = '0;
     record.word[0][127:124] = 4'd2;
     record.word[0][123:119] = 5'(ch);
     record.word[0][118:115] = 4'(gen);
@@ -206,12 +265,42 @@ package glj_ctrl_tb_pkg;
     bit              freq_lock;
   } interval_t;
 
+  function automatic record_t acq_record(acq_outcome_t outcome);
+    record_t record;
+    record.ch               = outcome.ch;
+    record.words            = 3;
+    record.word[0]          = '0;
+    record.word[1]          = '0;
+    record.word[2]          = '0;
+    record.word[0][127:124] = 4'd3;
+    record.word[0][123:119] = 5'(outcome.ch);
+    record.word[0][118:115] = 4'(outcome.gen);
+    record.word[0][114]     = outcome.detected;
+    record.word[0][113]     = outcome.aborted;
+    record.word[0][112]     = outcome.gain_change;
+    record.word[0][111:108] = 4'(outcome.attempt);
+    record.word[0][107:64]  = 44'(outcome.noise_sum);
+    record.word[0][63:32]   = outcome.s0;
+    record.word[0][25:0]    = 26'(outcome.h0);
+    record.word[1][127:96]  = outcome.energy[0];
+    record.word[1][95:64]   = outcome.energy[1];
+    record.word[1][63:32]   = outcome.energy[2];
+    record.word[1][31:0]    = outcome.energy[3];
+    record.word[2][127:112] = 16'(outcome.cells);
+    record.word[2][107:81]  = 27'(outcome.position[0]);
+    record.word[2][80:54]   = 27'(outcome.position[1]);
+    record.word[2][53:27]   = 27'(outcome.position[2]);
+    record.word[2][26:0]    = 27'(outcome.position[3]);
+    return record;
+  endfunction
+
   function automatic record_t track_record(interval_t result);
     record_t record;
     record.ch               = result.ch;
     record.words            = 2;
     record.word[0]          = '0;
     record.word[1]          = '0;
+    record.word[2]          = '0;
     record.word[0][127:124] = 4'd1;
     record.word[0][123:119] = 5'(result.ch);
     record.word[0][118:115] = 4'(result.gen);

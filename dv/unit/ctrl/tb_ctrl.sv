@@ -5,14 +5,15 @@
 
 module tb_ctrl #(
     parameter int NUM_CHANNELS = 8,
-    parameter int RANDOM_RUNS  = 24
+    parameter int RANDOM_RUNS  = 24,
+    parameter bit ACQ_EN       = 1'b1
 );
 
   import glj_pkg::*;
   import glj_tb_pkg::*;
   import glj_ctrl_tb_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int MIN_CHECKS = 2000;
   localparam int ARM_TIMEOUT = 400;
   localparam int FIELDS = 12;
@@ -47,18 +48,23 @@ module tb_ctrl #(
   glj_jump_req_t                           jump_req;
   logic                                    jump_rsp_valid;
   glj_jump_rsp_t                           jump_rsp;
+  logic                                    acq_cmd_valid;
+  logic                                    acq_cmd_ready;
+  glj_acq_cmd_t                            acq_cmd;
+  logic                                    acq_result_valid;
+  glj_acq_result_t                         acq_result;
   glj_table_wr_t                           mode_wr;
   glj_track_note_t                         track_note;
   glj_lock_t                               lock;
   logic                                    interval_valid;
   glj_interval_result_t                    interval;
-  logic                 [     INDEX_W-1:0] index          [NUM_CHANNELS];
-  logic signed          [      GAIN_W-1:0] gain           [NUM_CHANNELS];
-  logic                 [     COUNT_W-1:0] late_count     [NUM_CHANNELS];
-  logic                 [     COUNT_W-1:0] replaced_count [NUM_CHANNELS];
+  logic                 [     INDEX_W-1:0] index            [NUM_CHANNELS];
+  logic signed          [      GAIN_W-1:0] gain             [NUM_CHANNELS];
+  logic                 [     COUNT_W-1:0] late_count       [NUM_CHANNELS];
+  logic                 [     COUNT_W-1:0] replaced_count   [NUM_CHANNELS];
   logic                                    late_event;
   logic                                    sat_event;
-  logic                 [       GEN_W-1:0] gen            [NUM_CHANNELS];
+  logic                 [       GEN_W-1:0] gen              [NUM_CHANNELS];
   logic                                    rec_tvalid;
   logic                                    rec_tready;
   logic                 [           127:0] rec_tdata;
@@ -66,51 +72,56 @@ module tb_ctrl #(
 
   glj_ctrl #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .ACQ_EN      (1'b1),
+      .ACQ_EN      (ACQ_EN),
       .FLL_EN      (1'b1)
   ) u_dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .paddr            (paddr),
-      .psel             (psel),
-      .penable          (penable),
-      .pwrite           (pwrite),
-      .pwdata           (pwdata),
-      .pstrb            (pstrb),
-      .pprot            (pprot),
-      .prdata           (prdata),
-      .pready           (pready),
-      .pslverr          (pslverr),
-      .o_irq            (irq),
-      .o_cfg_wr         (cfg_wr),
-      .o_loop_cfg       (loop_cfg),
-      .o_agc_cfg        (agc_cfg),
-      .o_agc_enable     (agc_enable),
-      .o_arm            (arm),
-      .o_stop           (stop),
-      .i_start_event    (start_event),
-      .o_jump_req_valid (jump_req_valid),
-      .i_jump_req_ready (jump_req_ready),
-      .o_jump_req       (jump_req),
-      .i_jump_rsp_valid (jump_rsp_valid),
-      .i_jump_rsp       (jump_rsp),
-      .o_mode_wr        (mode_wr),
-      .o_track_note     (track_note),
-      .i_lock           (lock),
-      .i_interval_valid (interval_valid),
-      .i_interval       (interval),
-      .i_index          (index),
-      .i_gain           (gain),
-      .i_late_count     (late_count),
-      .i_replaced_count (replaced_count),
-      .i_late_event     (late_event),
-      .i_sat_event      (sat_event),
-      .i_table_error    (1'b0),
-      .o_gen            (gen),
-      .m_axis_rec_tvalid(rec_tvalid),
-      .m_axis_rec_tready(rec_tready),
-      .m_axis_rec_tdata (rec_tdata),
-      .m_axis_rec_tlast (rec_tlast)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .paddr             (paddr),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .o_irq             (irq),
+      .o_cfg_wr          (cfg_wr),
+      .o_loop_cfg        (loop_cfg),
+      .o_agc_cfg         (agc_cfg),
+      .o_agc_enable      (agc_enable),
+      .o_arm             (arm),
+      .o_stop            (stop),
+      .i_start_event     (start_event),
+      .o_jump_req_valid  (jump_req_valid),
+      .i_jump_req_ready  (jump_req_ready),
+      .o_jump_req        (jump_req),
+      .i_jump_rsp_valid  (jump_rsp_valid),
+      .i_jump_rsp        (jump_rsp),
+      .o_acq_cmd_valid   (acq_cmd_valid),
+      .i_acq_cmd_ready   (acq_cmd_ready),
+      .o_acq_cmd         (acq_cmd),
+      .i_acq_result_valid(acq_result_valid),
+      .i_acq_result      (acq_result),
+      .o_mode_wr         (mode_wr),
+      .o_track_note      (track_note),
+      .i_lock            (lock),
+      .i_interval_valid  (interval_valid),
+      .i_interval        (interval),
+      .i_index           (index),
+      .i_gain            (gain),
+      .i_late_count      (late_count),
+      .i_replaced_count  (replaced_count),
+      .i_late_event      (late_event),
+      .i_sat_event       (sat_event),
+      .i_table_error     (1'b0),
+      .o_gen             (gen),
+      .m_axis_rec_tvalid (rec_tvalid),
+      .m_axis_rec_tready (rec_tready),
+      .m_axis_rec_tdata  (rec_tdata),
+      .m_axis_rec_tlast  (rec_tlast)
   );
 
   initial begin
@@ -136,6 +147,7 @@ module tb_ctrl #(
     int unsigned      start_index;
     int unsigned      start_chip;
     int unsigned      start_frac;
+    int unsigned      acq_window;
 
     rand bit          short_period;
 
@@ -164,6 +176,7 @@ module tb_ctrl #(
       start_frac = ($urandom_range(3) == 0) ? 0 : $urandom_range(16'hFFFF, 1);
       nco_freq = $urandom();
       start_index = $urandom();
+      acq_window = $urandom_range((period < 4096) ? period : 4096, 1);
     endfunction
 
     // c_1 = ceil(phi_S) mod P and 2 (c_1' - phi_S) samples at 2^-24
@@ -263,6 +276,7 @@ module tb_ctrl #(
     write_reg(ch_addr(ch, CH_START_INDEX), cfg.start_index);
     write_reg(ch_addr(ch, CH_START_CHIP), cfg.start_chip);
     write_reg(ch_addr(ch, CH_START_FRAC), cfg.start_frac);
+    write_reg(ch_addr(ch, CH_ACQ_WINDOW), cfg.acq_window);
   endtask
 
   // ==========================================================================
@@ -317,6 +331,14 @@ module tb_ctrl #(
   // ==========================================================================
   // Output monitors
   // ==========================================================================
+
+  function automatic int record_words(logic [3:0] record_type);
+    case (record_type)
+      4'd1:    return 2;
+      4'd3:    return 3;
+      default: return 1;
+    endcase
+  endfunction
 
   logic            [31:0] pipe_cfg          [NUM_CHANNELS] [FIELDS];
   int                     pipe_written      [NUM_CHANNELS];
@@ -377,7 +399,8 @@ module tb_ctrl #(
             record.ch = int'(partial[0][123:119]);
             record.word[0] = partial[0];
             record.word[1] = (partial.size() > 1) ? partial[1] : '0;
-            result.check(partial.size() == ((partial[0][127:124] == 4'd1) ? 2 : 1), $sformatf(
+            record.word[2] = (partial.size() > 2) ? partial[2] : '0;
+            result.check(partial.size() == record_words(partial[0][127:124]), $sformatf(
                          "record of type %0d with %0d words", partial[0][127:124], partial.size()));
             received.push_back(record);
             partial.delete();
@@ -421,7 +444,8 @@ module tb_ctrl #(
       for (int slot = 0; slot < expected.size(); slot++) begin
         if (expected[slot].ch == got.ch) begin
           if (expected[slot].words == got.words && expected[slot].word[0] == got.word[0] &&
-              (got.words == 1 || expected[slot].word[1] == got.word[1])) begin
+              (got.words < 2 || expected[slot].word[1] == got.word[1]) &&
+              (got.words < 3 || expected[slot].word[2] == got.word[2])) begin
             expected.delete(slot);
             matched = 1'b1;
             break;
@@ -434,9 +458,14 @@ module tb_ctrl #(
           end
         end
       end
-      result.check(
-          matched, $sformatf(
-          "%s: unexpected record %h %h on channel %0d", where, got.word[0], got.word[1], got.ch));
+      result.check(matched, $sformatf(
+                   "%s: unexpected record %h %h %h on channel %0d",
+                   where,
+                   got.word[0],
+                   got.word[1],
+                   got.word[2],
+                   got.ch
+                   ));
     end
     if (allow_drops) begin
       dropped_seen += expected.size();
@@ -746,7 +775,7 @@ module tb_ctrl #(
     end
 
     // Unmapped and unaligned addresses
-    holes = '{'h00C, 'h04C, 'h068, 'h100, 'h7FC, 'h021, 'h802, 'h83C, 'h801};
+    holes = '{'h00C, 'h04C, 'h068, 'h06C, 'h07C, 'h100, 'h7FC, 'h021, 'h802, 'h83E, 'h801};
     if (NUM_CHANNELS < 32) begin
       holes.push_back(ch_addr(NUM_CHANNELS, CH_STATUS));
       holes.push_back(ch_addr(31, CH_POLY_I));
@@ -758,15 +787,30 @@ module tb_ctrl #(
     end
   endtask
 
+  typedef struct {
+    int period;
+    int window;
+  } window_case_t;
+
+  window_case_t bad_windows[] = '{
+      '{1000, 0},
+      '{1000, 1001},
+      '{5000, 4097},
+      '{127, 128},
+      '{200000, 8191}
+  };
+
   task automatic phase_invalid_starts();
     ChannelConfig cfg;
     cfg = new();
     void'(cfg.randomize() with {degree == 10;});
     cfg.period = 1000;
     cfg.start_chip = 5;
+    cfg.acq_window = 500;
 
     for (int variant = 0; variant < 16; variant++) begin
       int jumps_before;
+      int arms_before;
       program_channel(0, cfg);
       write_reg(INTERVAL_N, 150);
       case (variant)
@@ -788,17 +832,39 @@ module tb_ctrl #(
         default: write_reg(ch_addr(0, CH_START_CHIP), 32'h01FF_FFFF);
       endcase
       jumps_before = jump_log.size();
+      arms_before  = arm_log.size();
       command(0, CMD_START_AT, 1'b1);
-      repeat (4) @(negedge clk);
+      command(0, CMD_START_ACQ, 1'b1);
+      repeat (20) @(negedge clk);
       result.check(jump_log.size() == jumps_before && !jump_req_valid, $sformatf(
                    "invalid configuration %0d started a jump", variant));
+      result.check(arm_log.size() == arms_before, $sformatf(
+                   "invalid configuration %0d armed a start", variant));
       check_status(0, $sformatf("invalid configuration %0d", variant));
     end
     write_reg(INTERVAL_N, 150);
+
+    // Acquisition windows outside 1 to min(4096, P)
+    foreach (bad_windows[slot]) begin
+      int arms_before;
+      cfg.period = bad_windows[slot].period;
+      cfg.acq_window = bad_windows[slot].window;
+      program_channel(0, cfg);
+      arms_before = arm_log.size();
+      command(0, CMD_START_ACQ, 1'b1);
+      repeat (20) @(negedge clk);
+      result.check(arm_log.size() == arms_before, $sformatf(
+                   "window %0d with period %0d armed a start", cfg.acq_window, cfg.period));
+      check_status(0, $sformatf("window %0d with period %0d", cfg.acq_window, cfg.period));
+    end
+    cfg.period = 1000;
+    cfg.acq_window = 500;
     program_channel(0, cfg);
 
     // Commands refused in idle and malformed commands
-    command(0, CMD_START_ACQ, 1'b1);
+    if (!ACQ_EN) begin
+      command(0, CMD_START_ACQ, 1'b1);
+    end
     command(0, CMD_STOP, 1'b1);
     command(0, 0, 1'b1);
     command(0, CMD_START_AT | CMD_STOP, 1'b1);
@@ -1180,6 +1246,8 @@ module tb_ctrl #(
     received.delete();
   endtask
 
+  `include "tb_ctrl_acq.svh"
+
   // ==========================================================================
   // Test
   // ==========================================================================
@@ -1207,13 +1275,16 @@ module tb_ctrl #(
     interval = '0;
     late_event = 1'b0;
     sat_event = 1'b0;
+    acq_setpoint = 4818;
+    acq_threshold = 32'h2940;
+    acq_timeout = 32'hFFFF;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       model_state[ch] = ST_IDLE;
       model_gen[ch] = 0;
       pipe_written[ch] = 0;
     end
     drive_status_inputs();
-    global_regs(globals, NUM_CHANNELS, 1'b1, 1'b1);
+    global_regs(globals, NUM_CHANNELS, ACQ_EN, 1'b1);
     channel_regs(bank);
 
     repeat (4) @(negedge clk);
@@ -1241,6 +1312,15 @@ module tb_ctrl #(
     phase_queue_order();
     phase_overflow();
 
+    if (ACQ_EN) begin
+      phase_acq_handoff();
+      phase_acq_retry();
+      phase_acq_queue();
+      phase_acq_stop();
+      phase_acq_restarts();
+      phase_acq_refused_handoff();
+    end
+
     // Reset while a channel runs, then a start from the first clock
     void'(cfg.randomize());
     program_channel(2, cfg);
@@ -1262,8 +1342,8 @@ module tb_ctrl #(
     end
     drain_records("after reset");
 
-    $display("%0d checks, %0d jumps, %0d arms, %0d stops", result.checks, jump_log.size(),
-             arm_log.size(), stop_log.size());
+    $display("%0d checks, %0d jumps, %0d arms, %0d stops, %0d acquisition commands", result.checks,
+             jump_log.size(), arm_log.size(), stop_log.size(), acq_model.log.size());
     result.finish(MIN_CHECKS);
   end
 

@@ -56,18 +56,23 @@ module tb_head #(
   // ==========================================================================
 
   class HeadModel;
-    logic     [INDEX_W-1:0] index      [NUM_CHANNELS];
-    glj_run_e               run        [NUM_CHANNELS];
-    logic     [  GEN_W-1:0] gen        [NUM_CHANNELS];
-    bit                     armed      [NUM_CHANNELS];
-    logic     [INDEX_W-1:0] arm_index  [NUM_CHANNELS];
-    logic     [  GEN_W-1:0] arm_gen    [NUM_CHANNELS];
-    glj_run_e               arm_run    [NUM_CHANNELS];
+    logic        [INDEX_W-1:0] index       [NUM_CHANNELS];
+    glj_run_e                  run         [NUM_CHANNELS];
+    logic        [  GEN_W-1:0] gen         [NUM_CHANNELS];
+    bit                        armed       [NUM_CHANNELS];
+    bit                        arm_next    [NUM_CHANNELS];
+    logic        [INDEX_W-1:0] arm_index   [NUM_CHANNELS];
+    logic        [  GEN_W-1:0] arm_gen     [NUM_CHANNELS];
+    glj_run_e                  arm_run     [NUM_CHANNELS];
+
+    // Starts on the next sample and starts that leave acquire
+    int unsigned               next_starts;
+    int unsigned               handoffs;
 
     // Sample in the input register
-    bit                     held_valid;
-    logic     [   CH_W-1:0] held_ch;
-    logic     [       31:0] held_data;
+    bit                        held_valid;
+    logic        [   CH_W-1:0] held_ch;
+    logic        [       31:0] held_data;
 
     function new();
       reset();
@@ -79,6 +84,7 @@ module tb_head #(
         run[ch]       = RUN_OFF;
         gen[ch]       = '0;
         armed[ch]     = 1'b0;
+        arm_next[ch]  = 1'b0;
         arm_index[ch] = '0;
         arm_gen[ch]   = '0;
         arm_run[ch]   = RUN_OFF;
@@ -101,9 +107,15 @@ module tb_head #(
         bit refused;
         ch      = held_ch;
         n       = index[ch];
-        start   = armed[ch] && (arm_index[ch] == n);
+        start   = armed[ch] && (arm_next[ch] || (arm_index[ch] == n));
         refused = armed[ch] && !start && ((arm_index[ch] - n) >= HALF_RANGE);
         if (start) begin
+          if (arm_next[ch]) begin
+            next_starts++;
+          end
+          if (run[ch] == RUN_ACQ && arm_run[ch] == RUN_TRACK) begin
+            handoffs++;
+          end
           run[ch] = arm_run[ch];
           gen[ch] = arm_gen[ch];
         end
@@ -113,7 +125,7 @@ module tb_head #(
           event_out.ch      = held_ch;
           event_out.gen     = arm_gen[ch];
           event_out.refused = refused;
-          event_out.index   = arm_index[ch];
+          event_out.index   = arm_next[ch] ? n : arm_index[ch];
         end
         head_out.valid     = 1'b1;
         head_out.sb.ch     = held_ch;
@@ -129,6 +141,7 @@ module tb_head #(
 
       if (arm_in.valid) begin
         armed[arm_in.ch]     = 1'b1;
+        arm_next[arm_in.ch]  = arm_in.next_sample;
         arm_index[arm_in.ch] = arm_in.index;
         arm_gen[arm_in.ch]   = arm_in.gen;
         arm_run[arm_in.ch]   = arm_in.run;
@@ -309,6 +322,14 @@ module tb_head #(
             arm.gen   = GEN_W'($urandom());
             arm.run   = ($urandom_range(3) == 0) ? RUN_ACQ : RUN_TRACK;
             arm.index = pick_arm_index(ch, near_slot);
+            arm.next_sample = 1'b0;
+
+            // Acquisition starts on the next sample, whatever the index
+            if ($urandom_range(4) == 0) begin
+              arm.run         = RUN_ACQ;
+              arm.next_sample = 1'b1;
+              near_slot       = -1;
+            end
             if (near_slot >= 0) begin
               near_arms[near_slot]++;
             end else begin
@@ -354,12 +375,16 @@ module tb_head #(
     result.check(resets >= 5, $sformatf("only %0d resets", resets));
     result.check(stops_while_armed >= 5, $sformatf("only %0d stops while armed", stops_while_armed
                  ));
+    result.check(model.next_starts >= 50, $sformatf("only %0d next-sample starts", model.next_starts
+                 ));
+    result.check(model.handoffs >= 50, $sformatf("only %0d starts out of acquire", model.handoffs));
     for (int slot = 0; slot < 6; slot++) begin
       result.check(near_arms[slot] >= 10, $sformatf(
                    "only %0d arms at distance %0d", near_arms[slot], slot - 2));
     end
     $display("starts %0d refusals %0d resets %0d stops while armed %0d far arms %0d", starts,
              refusals, resets, stops_while_armed, far_arms);
+    $display("next-sample starts %0d handoffs %0d", model.next_starts, model.handoffs);
     result.finish(MIN_CHECKS);
   end
 

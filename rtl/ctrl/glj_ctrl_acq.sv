@@ -1,0 +1,409 @@
+// ============================================================================
+// glj_ctrl_acq.sv
+// Acquisition queue, commands, results and handoff arithmetic
+// ============================================================================
+
+module glj_ctrl_acq
+  import glj_pkg::*;
+  import glj_ctrl_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 32
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                  [          GEN_W-1:0] i_gen            [NUM_CHANNELS],
+    input  logic                  [   NUM_CHANNELS-1:0] i_acquiring,
+    input  logic                  [   NUM_CHANNELS-1:0] i_handoff_open,
+    input  logic                                        i_command_valid,
+    input  logic                  [           CH_W-1:0] i_command_ch,
+    input  logic                                        i_start_valid,
+    input  logic                  [           CH_W-1:0] i_start_ch,
+    input  logic                  [        INDEX_W-1:0] i_start_index,
+    output logic                  [           CH_W-1:0] o_cmd_cfg_ch,
+    input  glj_ctrl_ch_cfg_t                            i_cmd_cfg,
+    input  glj_ctrl_ch_cfg_t                            i_result_cfg,
+    input  logic                  [    ACQ_SHIFT_W-1:0] i_shift,
+    input  logic                  [ACQ_THRESHOLD_W-1:0] i_threshold,
+    input  logic                  [  ACQ_TIMEOUT_W-1:0] i_timeout,
+    input  logic                  [  ACQ_ATTEMPT_W-1:0] i_retries,
+    output logic                                        o_cmd_valid,
+    input  logic                                        i_cmd_ready,
+    output glj_acq_cmd_t                                o_cmd,
+    input  logic                                        i_result_valid,
+    input  glj_acq_result_t                             i_result,
+    output logic                                        o_outcome_valid,
+    output logic                  [           CH_W-1:0] o_outcome_ch,
+    output glj_ctrl_acq_outcome_e                       o_outcome,
+    output logic                                        o_outcome_aborted,
+    output logic                                        o_rec_valid,
+    output glj_ctrl_acq_rec_t                           o_rec,
+    output logic                                        o_handoff_valid,
+    output glj_ctrl_handoff_t                           o_handoff,
+    input  logic                                        i_handoff_taken
+);
+
+  localparam int QUEUE_COUNT_W = $clog2(NUM_CHANNELS + 1);
+  localparam int DIVIDEND_W = ACQ_HANDOFF_W + 1;
+  localparam int BIT_COUNT_W = $clog2(DIVIDEND_W);
+  localparam int QUARTER_W = ACQ_POS_W - CHIP_W;
+
+  // ==========================================================================
+  // Per-channel acquisition state
+  // ==========================================================================
+
+  logic [      INDEX_W-1:0] start_index_r[NUM_CHANNELS];
+  logic [ACQ_ATTEMPT_W-1:0] attempt_r    [NUM_CHANNELS];
+  logic [ NUM_CHANNELS-1:0] searching_r;
+
+  logic                     result_live;
+  logic                     result_retry;
+  logic [         CH_W-1:0] result_ch;
+
+  assign result_ch = i_result.ch;
+  assign result_live = i_result_valid && (int'(result_ch) < NUM_CHANNELS) &&
+      i_acquiring[result_ch] && searching_r[result_ch] && (i_result.gen == i_gen[result_ch]) &&
+      !(i_command_valid && (i_command_ch == result_ch));
+  assign result_retry = attempt_r[result_ch] < i_retries;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start_valid) begin
+      start_index_r[i_start_ch] <= i_start_index;
+      attempt_r[i_start_ch]     <= '0;
+    end
+    if (result_live && !i_result.detected && result_retry) begin
+      attempt_r[result_ch] <= attempt_r[result_ch] + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Queue
+  // ==========================================================================
+
+  // Channels queue in the order their acquisitions start, and a retry joins
+  // at the tail. As in the start queue, an entry left by a STOP is reused.
+  logic [ NUM_CHANNELS-1:0] in_queue_r;
+  logic [ NUM_CHANNELS-1:0] wait_r;
+  logic [ NUM_CHANNELS-1:0] in_queue_nxt;
+  logic [ NUM_CHANNELS-1:0] wait_nxt;
+
+  logic                     retry_pending_r;
+  logic [         CH_W-1:0] retry_ch_r;
+  logic                     push_valid;
+  logic [         CH_W-1:0] push_ch;
+  logic                     queue_push;
+  logic                     queue_pop;
+  logic                     queue_full;
+  logic                     queue_empty;
+  logic [         CH_W-1:0] queue_head;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic                     head_discard;
+  logic                     head_issue;
+  logic                     cmd_valid_r;
+  logic                     cmd_live;
+  logic                     cmd_accept;
+
+  // A retry waits for a clock without a start.
+  assign push_valid = i_start_valid || retry_pending_r;
+  assign push_ch = i_start_valid ? i_start_ch : retry_ch_r;
+  assign queue_push = push_valid && (!in_queue_r[push_ch] || (queue_pop && (queue_head == push_ch)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_pending_r <= 1'b0;
+    end else if (result_live && !i_result.detected && result_retry) begin
+      retry_pending_r <= 1'b1;
+    end else if (!i_start_valid) begin
+      retry_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (result_live && !i_result.detected && result_retry) begin
+      retry_ch_r <= result_ch;
+    end
+  end
+
+  glj_fifo #(
+      .WIDTH(CH_W),
+      .DEPTH(NUM_CHANNELS)
+  ) u_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (queue_push),
+      .i_push_data(push_ch),
+      .o_full     (queue_full),
+      .i_pop      (queue_pop),
+      .o_pop_data (queue_head),
+      .o_empty    (queue_empty),
+      .o_count    (queue_count)
+  );
+
+  assign head_discard = !queue_empty && !(wait_r[queue_head] && i_acquiring[queue_head]);
+  assign head_issue = !queue_empty && !head_discard && !cmd_valid_r;
+  assign queue_pop = head_discard || head_issue;
+
+  always_comb begin
+    in_queue_nxt = in_queue_r;
+    wait_nxt     = wait_r & i_acquiring;
+    if (queue_pop) begin
+      in_queue_nxt[queue_head] = 1'b0;
+    end
+    if (head_issue) begin
+      wait_nxt[queue_head] = 1'b0;
+    end
+    if (queue_push) begin
+      in_queue_nxt[push_ch] = 1'b1;
+    end
+    if (push_valid) begin
+      wait_nxt[push_ch] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_queue_r <= '0;
+      wait_r     <= '0;
+    end else begin
+      in_queue_r <= in_queue_nxt;
+      wait_r     <= wait_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Command
+  // ==========================================================================
+
+  glj_acq_cmd_t cmd_r;
+
+  assign o_cmd_cfg_ch = queue_head;
+
+  // A command whose channel was stopped before glj_acq took it is withdrawn,
+  // so a search never waits for samples of a channel that has gone.
+  assign cmd_live = i_acquiring[cmd_r.ch] && (cmd_r.gen == i_gen[cmd_r.ch]);
+  assign o_cmd_valid = cmd_valid_r && cmd_live;
+  assign o_cmd = cmd_r;
+  assign cmd_accept = o_cmd_valid && i_cmd_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_valid_r <= 1'b0;
+    end else if (head_issue) begin
+      cmd_valid_r <= 1'b1;
+    end else if (cmd_accept || !cmd_live) begin
+      cmd_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_issue) begin
+      cmd_r.ch          <= queue_head;
+      cmd_r.gen         <= i_gen[queue_head];
+      cmd_r.start_index <= start_index_r[queue_head];
+      cmd_r.window      <= i_cmd_cfg.acq_window;
+      cmd_r.offset      <= i_cmd_cfg.start_chip;
+      cmd_r.period      <= i_cmd_cfg.period;
+      cmd_r.degree      <= i_cmd_cfg.degree;
+      cmd_r.poly_i      <= i_cmd_cfg.poly_i;
+      cmd_r.poly_q      <= i_cmd_cfg.poly_q;
+      cmd_r.seed_i      <= i_cmd_cfg.seed_i;
+      cmd_r.seed_q      <= i_cmd_cfg.seed_q;
+      cmd_r.shift       <= i_shift;
+      cmd_r.threshold   <= i_threshold;
+      cmd_r.timeout     <= i_timeout;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      searching_r <= '0;
+    end else begin
+      searching_r <= searching_r & i_acquiring;
+      if (cmd_accept) begin
+        searching_r[cmd_r.ch] <= 1'b1;
+      end
+      if (result_live) begin
+        searching_r[result_ch] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outcome and record
+  // ==========================================================================
+
+  glj_ctrl_acq_outcome_e outcome;
+
+  always_comb begin
+    if (i_result.detected) begin
+      outcome = ACQ_OUT_DETECTED;
+    end else if (result_retry) begin
+      outcome = ACQ_OUT_RETRY;
+    end else begin
+      outcome = ACQ_OUT_FAILED;
+    end
+  end
+
+  assign o_outcome_valid   = result_live;
+  assign o_outcome_ch      = result_ch;
+  assign o_outcome         = outcome;
+  assign o_outcome_aborted = i_result.aborted;
+
+  assign o_rec_valid       = result_live;
+  assign o_rec.result      = i_result;
+  assign o_rec.attempt     = attempt_r[result_ch];
+  assign o_rec.ends_run    = (outcome == ACQ_OUT_FAILED);
+
+  // ==========================================================================
+  // Handoff arithmetic
+  // ==========================================================================
+
+  // S = s0 + L_H(W) and phi_S = (position + 2 L_H(W)) mod 4P quarter-chips.
+  // The remainder of 2 L_H(W) by 4P comes from a restoring shift-subtract,
+  // one dividend bit per clock, and the sum needs one conditional
+  // subtraction.
+  typedef logic [ACQ_HANDOFF_W-1:0] distance_t;
+
+  glj_ctrl_handoff_e                         state_r;
+  logic              [             CH_W-1:0] handoff_ch_r;
+  logic              [            GEN_W-1:0] handoff_gen_r;
+  logic              [          INDEX_W-1:0] s0_r;
+  logic              [        ACQ_POS_W-1:0] position_r;
+  logic              [        ACQ_POS_W-1:0] modulus_r;
+  distance_t                                 distance_r;
+  logic              [       DIVIDEND_W-1:0] dividend_r;
+  logic              [      BIT_COUNT_W-1:0] bit_r;
+  logic              [    ACQ_QUARTER_W-1:0] remainder_r;
+  logic              [    ACQ_QUARTER_W-1:0] remainder_shift;
+  logic              [    ACQ_QUARTER_W-1:0] phase_sum;
+  logic              [        ACQ_POS_W-1:0] phase_r;
+  logic              [          INDEX_W-1:0] index_r;
+  logic                                      handoff_live;
+  distance_t                                 distance;
+  logic              [ACQ_BATCH_COUNT_W-1:0] batches;
+
+  assign batches = acq_batches(i_result_cfg.acq_window);
+
+  always_comb begin
+    distance = acq_handoff_distance(0);
+    for (int count = 1; count <= ACQ_MAX_BATCHES; count++) begin
+      if (batches == ACQ_BATCH_COUNT_W'(count)) begin
+        distance = acq_handoff_distance(count);
+      end
+    end
+  end
+
+  assign remainder_shift = {remainder_r[ACQ_QUARTER_W-2:0], dividend_r[bit_r]};
+  assign phase_sum = ACQ_QUARTER_W'(position_r) + remainder_r;
+  assign handoff_live = (handoff_gen_r == i_gen[handoff_ch_r]) && i_handoff_open[handoff_ch_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= HANDOFF_IDLE;
+    end else begin
+      case (state_r)
+        HANDOFF_IDLE: begin
+          if (result_live && i_result.detected) begin
+            state_r <= HANDOFF_REMAINDER;
+          end
+        end
+        HANDOFF_REMAINDER: begin
+          if (bit_r == '0) begin
+            state_r <= HANDOFF_SUM;
+          end
+        end
+        HANDOFF_SUM: state_r <= HANDOFF_OFFER;
+        HANDOFF_OFFER: begin
+          if (i_handoff_taken || !handoff_live) begin
+            state_r <= HANDOFF_IDLE;
+          end
+        end
+        default: state_r <= HANDOFF_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    case (state_r)
+      HANDOFF_IDLE: begin
+        handoff_ch_r  <= result_ch;
+        handoff_gen_r <= i_result.gen;
+        s0_r          <= i_result.s0;
+        position_r    <= i_result.peaks[0].position;
+        modulus_r     <= {i_result_cfg.period, QUARTER_W'(0)};
+        distance_r    <= distance;
+        dividend_r    <= {distance, 1'b0};
+        bit_r         <= BIT_COUNT_W'(DIVIDEND_W - 1);
+        remainder_r   <= '0;
+      end
+      HANDOFF_REMAINDER: begin
+        remainder_r <= (remainder_shift >= ACQ_QUARTER_W'(modulus_r)) ?
+            remainder_shift - ACQ_QUARTER_W'(modulus_r) : remainder_shift;
+        bit_r <= bit_r - 1'b1;
+      end
+      HANDOFF_SUM: begin
+        phase_r <= (phase_sum >= ACQ_QUARTER_W'(modulus_r)) ?
+            ACQ_POS_W'(phase_sum - ACQ_QUARTER_W'(modulus_r)) : ACQ_POS_W'(phase_sum);
+        index_r <= s0_r + INDEX_W'(distance_r);
+      end
+      default: ;
+    endcase
+  end
+
+  assign o_handoff_valid = (state_r == HANDOFF_OFFER) && handoff_live;
+  assign o_handoff.ch    = handoff_ch_r;
+  assign o_handoff.gen   = handoff_gen_r;
+  assign o_handoff.index = index_r;
+  assign o_handoff.chip  = phase_r[ACQ_POS_W-1:QUARTER_W];
+  assign o_handoff.frac  = {phase_r[QUARTER_W-1:0], (PHASE_FRAC_W - QUARTER_W)'(0)};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic unused;
+  assign unused = ^{
+          queue_count,
+          i_cmd_cfg.spacing,
+          i_cmd_cfg.nco_freq,
+          i_cmd_cfg.start_index,
+          i_cmd_cfg.start_frac,
+          i_result_cfg
+      };
+
+  a_queue_never_full_on_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full);
+
+  a_queue_holds_each_channel_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count == QUEUE_COUNT_W'($countones(
+      in_queue_r
+  )));
+
+  a_command_held_until_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_cmd_valid && !i_cmd_ready) |=> ($stable(
+      o_cmd
+  ) && (o_cmd_valid || !cmd_live)));
+
+  a_one_search_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(searching_r) <= 1);
+
+  a_detection_while_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (result_live && i_result.detected) |-> (state_r == HANDOFF_IDLE));
+
+  a_retry_not_overwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (result_live && !i_result.detected) |-> !retry_pending_r);
+
+  a_position_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (result_live && i_result.detected) |->
+      (i_result.peaks[0].position < {i_result_cfg.period, QUARTER_W'(0)}));
+
+  a_remainder_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == HANDOFF_SUM) |-> (remainder_r < ACQ_QUARTER_W'(modulus_r)));
+`endif
+
+endmodule

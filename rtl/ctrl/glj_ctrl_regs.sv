@@ -1,0 +1,445 @@
+// ============================================================================
+// glj_ctrl_regs.sv
+// APB decode, register file and control copy
+// ============================================================================
+
+module glj_ctrl_regs
+  import glj_pkg::*;
+  import glj_reg_pkg::*;
+  import glj_ctrl_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 32,
+    parameter bit ACQ_EN = 1'b1,
+    parameter bit FLL_EN = 1'b1
+) (
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic             [             APB_ADDR_W-1:0] paddr,
+    input  logic                                           psel,
+    input  logic                                           penable,
+    input  logic                                           pwrite,
+    input  logic             [             APB_DATA_W-1:0] pwdata,
+    input  logic             [             APB_STRB_W-1:0] pstrb,
+    output logic             [             APB_DATA_W-1:0] prdata,
+    output logic                                           pready,
+    output logic                                           pslverr,
+    input  glj_state_e                                     i_state         [NUM_CHANNELS],
+    input  logic             [                  GEN_W-1:0] i_gen           [NUM_CHANNELS],
+    input  logic             [ CH_STATUS_LOCK_COUNT_W-1:0] i_lock_count    [NUM_CHANNELS],
+    input  logic             [                INDEX_W-1:0] i_index         [NUM_CHANNELS],
+    input  logic signed      [                 GAIN_W-1:0] i_gain          [NUM_CHANNELS],
+    input  logic             [                COUNT_W-1:0] i_late_count    [NUM_CHANNELS],
+    input  logic             [                COUNT_W-1:0] i_replaced_count[NUM_CHANNELS],
+    input  logic             [                  IRQ_W-1:0] i_irq_raw,
+    input  logic             [             APB_DATA_W-1:0] i_rec_dropped,
+    output logic                                           o_write,
+    output logic                                           o_command,
+    output logic                                           o_start_at,
+    output logic                                           o_start_acq,
+    output logic                                           o_stop,
+    output logic             [                   CH_W-1:0] o_ch,
+    output logic             [                  IRQ_W-1:0] o_irq_clear,
+    output logic             [                  IRQ_W-1:0] o_irq_enable,
+    output glj_ctrl_ch_cfg_t                               o_ch_cfg        [NUM_CHANNELS],
+    output logic             [     INTERVAL_N_VALUE_W-1:0] o_interval_n,
+    output logic             [  LOCK_CFG_LOCK_TRACK_W-1:0] o_lock_track,
+    output logic             [LOCK_CFG_PULLIN_LIMIT_W-1:0] o_pullin_limit,
+    output glj_loop_cfg_t                                  o_loop_cfg,
+    output glj_agc_cfg_t                                   o_agc_cfg,
+    output logic             [           NUM_CHANNELS-1:0] o_agc_enable,
+    output logic             [            ACQ_SHIFT_W-1:0] o_acq_shift,
+    output logic             [  ACQ_THRESHOLD_VALUE_W-1:0] o_acq_threshold,
+    output logic             [    ACQ_TIMEOUT_VALUE_W-1:0] o_acq_timeout,
+    output logic             [      ACQ_CFG_RETRIES_W-1:0] o_acq_retries,
+    output logic                                           o_auto_reacquire
+);
+
+  localparam logic [APB_DATA_W-1:0] CMD_START_AT = 1 << CH_COMMAND_START_AT_BIT;
+  localparam logic [APB_DATA_W-1:0] CMD_START_ACQ = 1 << CH_COMMAND_START_ACQ_BIT;
+  localparam logic [APB_DATA_W-1:0] CMD_STOP = 1 << CH_COMMAND_STOP_BIT;
+
+  // ==========================================================================
+  // Register storage
+  // ==========================================================================
+
+  logic             [                IRQ_W-1:0] irq_enable_r;
+  logic             [   INTERVAL_N_VALUE_W-1:0] interval_n_r;
+  logic             [         GAIN_VALUE_W-1:0] dll_kp_r;
+  logic             [         GAIN_VALUE_W-1:0] dll_ki_r;
+  logic             [         GAIN_VALUE_W-1:0] fll_kp_pullin_r;
+  logic             [         GAIN_VALUE_W-1:0] fll_ki_pullin_r;
+  logic             [         GAIN_VALUE_W-1:0] fll_kp_track_r;
+  logic             [         GAIN_VALUE_W-1:0] fll_ki_track_r;
+  logic             [         GAIN_VALUE_W-1:0] disc_gain_r;
+  logic             [         GAIN_VALUE_W-1:0] lock_threshold_r;
+  logic             [           APB_DATA_W-1:0] lock_cfg_r;
+  logic             [           APB_DATA_W-1:0] freq_lock_threshold_r;
+  logic             [         NUM_CHANNELS-1:0] agc_enable_r;
+  logic             [ AGC_SETPOINT_VALUE_W-1:0] agc_setpoint_r;
+  logic             [ AGC_CFG_BLOCK_LOG2_W-1:0] agc_cfg_r;
+  logic             [           APB_DATA_W-1:0] agc_gains_r;
+  logic             [           APB_DATA_W-1:0] agc_sat_r;
+  logic             [           APB_DATA_W-1:0] agc_limits_r;
+  logic             [    ACQ_CFG_RETRIES_W-1:0] acq_retries_r;
+  logic                                         auto_reacquire_r;
+  logic             [ACQ_THRESHOLD_VALUE_W-1:0] acq_threshold_r;
+  logic             [  ACQ_TIMEOUT_VALUE_W-1:0] acq_timeout_r;
+  logic             [          ACQ_SHIFT_W-1:0] acq_shift_r;
+  glj_ctrl_ch_cfg_t                             ch_cfg                [NUM_CHANNELS];
+
+  // ==========================================================================
+  // APB setup phase: decode, static checks and read data
+  // ==========================================================================
+
+  logic                                         setup;
+  logic                                         access;
+  logic             [                 CH_W-1:0] addr_ch;
+  logic                                         addr_ch_ok;
+  glj_ctrl_sel_e                                sel;
+  logic                                         cmd_start_at;
+  logic                                         cmd_start_acq;
+  logic                                         cmd_stop;
+  logic                                         static_error;
+  logic             [           APB_DATA_W-1:0] read_data;
+  glj_ctrl_ch_cfg_t                             addr_cfg;
+
+  glj_ctrl_sel_e                                sel_r;
+  logic             [                 CH_W-1:0] ch_r;
+  logic                                         cmd_start_at_r;
+  logic                                         cmd_start_acq_r;
+  logic                                         cmd_stop_r;
+  logic                                         static_error_r;
+  logic             [           APB_DATA_W-1:0] prdata_r;
+
+  assign setup      = psel && !penable;
+  assign access     = psel && penable;
+  assign addr_ch    = paddr[CH_BANK_CH_LSB+:CH_W];
+  assign addr_ch_ok = (int'(addr_ch) < NUM_CHANNELS);
+  assign addr_cfg   = ch_cfg[addr_ch];
+
+  always_comb begin
+    if (paddr[REG_WORD_LSB-1:0] != '0) begin
+      sel = SEL_NONE;
+    end else if (paddr[CH_BANK_SEL_BIT]) begin
+      sel = addr_ch_ok ? decode_channel(paddr[CH_BANK_OFFSET_W-1:0]) : SEL_NONE;
+    end else begin
+      sel = decode_global(paddr);
+    end
+  end
+
+  assign cmd_start_at = (pwdata == CMD_START_AT);
+  assign cmd_start_acq = (pwdata == CMD_START_ACQ);
+  assign cmd_stop = (pwdata == CMD_STOP);
+
+  assign static_error = (sel == SEL_NONE) ||
+      (pwrite && (pstrb != APB_STRB_FULL)) ||
+      (pwrite && sel_read_only(
+      sel
+  )) || (pwrite && (sel == SEL_CH_COMMAND) && !((cmd_start_at && cfg_valid(
+      addr_cfg, interval_n_r
+  )) || (cmd_start_acq && ACQ_EN && acq_cfg_valid(
+      addr_cfg, interval_n_r
+  )) || cmd_stop));
+
+  always_comb begin
+    read_data = '0;
+    case (sel)
+      SEL_ID:                  read_data = ID_VALUE;
+      SEL_VERSION:             read_data = VERSION_VALUE;
+      SEL_BUILD: begin
+        read_data[BUILD_NUM_CHANNELS_LSB+:BUILD_NUM_CHANNELS_W] = BUILD_NUM_CHANNELS_W'(NUM_CHANNELS);
+        read_data[BUILD_ACQ_EN_LSB] = ACQ_EN;
+        read_data[BUILD_FLL_EN_LSB] = FLL_EN;
+      end
+      SEL_IRQ_STATUS:          read_data = APB_DATA_W'(i_irq_raw & irq_enable_r);
+      SEL_IRQ_ENABLE:          read_data = APB_DATA_W'(irq_enable_r);
+      SEL_IRQ_RAW:             read_data = APB_DATA_W'(i_irq_raw);
+      SEL_REC_DROPPED:         read_data = i_rec_dropped;
+      SEL_INTERVAL_N:          read_data = APB_DATA_W'(interval_n_r);
+      SEL_DLL_KP:              read_data = APB_DATA_W'(dll_kp_r);
+      SEL_DLL_KI:              read_data = APB_DATA_W'(dll_ki_r);
+      SEL_FLL_KP_PULLIN:       read_data = APB_DATA_W'(fll_kp_pullin_r);
+      SEL_FLL_KI_PULLIN:       read_data = APB_DATA_W'(fll_ki_pullin_r);
+      SEL_FLL_KP_TRACK:        read_data = APB_DATA_W'(fll_kp_track_r);
+      SEL_FLL_KI_TRACK:        read_data = APB_DATA_W'(fll_ki_track_r);
+      SEL_DISC_GAIN:           read_data = APB_DATA_W'(disc_gain_r);
+      SEL_LOCK_THRESHOLD:      read_data = APB_DATA_W'(lock_threshold_r);
+      SEL_LOCK_CFG:            read_data = lock_cfg_r;
+      SEL_FREQ_LOCK_THRESHOLD: read_data = freq_lock_threshold_r;
+      SEL_AGC_ENABLE:          read_data = APB_DATA_W'(agc_enable_r);
+      SEL_AGC_SETPOINT:        read_data = APB_DATA_W'(agc_setpoint_r);
+      SEL_AGC_CFG:             read_data = APB_DATA_W'(agc_cfg_r);
+      SEL_AGC_GAINS:           read_data = agc_gains_r;
+      SEL_AGC_SAT:             read_data = agc_sat_r;
+      SEL_AGC_LIMITS:          read_data = agc_limits_r;
+      SEL_ACQ_CFG: begin
+        read_data[ACQ_CFG_RETRIES_LSB+:ACQ_CFG_RETRIES_W] = acq_retries_r;
+        read_data[ACQ_CFG_AUTO_REACQUIRE_BIT] = auto_reacquire_r;
+      end
+      SEL_ACQ_THRESHOLD:       read_data = APB_DATA_W'(acq_threshold_r);
+      SEL_ACQ_TIMEOUT:         read_data = APB_DATA_W'(acq_timeout_r);
+      SEL_CH_STATUS: begin
+        read_data[CH_STATUS_STATE_LSB+:CH_STATUS_STATE_W] = i_state[addr_ch];
+        read_data[CH_STATUS_GENERATION_LSB+:CH_STATUS_GENERATION_W] = i_gen[addr_ch];
+        read_data[CH_STATUS_LOCK_COUNT_LSB+:CH_STATUS_LOCK_COUNT_W] = i_lock_count[addr_ch];
+      end
+      SEL_CH_POLY_I:           read_data = APB_DATA_W'(addr_cfg.poly_i);
+      SEL_CH_POLY_Q:           read_data = APB_DATA_W'(addr_cfg.poly_q);
+      SEL_CH_SEED_I:           read_data = APB_DATA_W'(addr_cfg.seed_i);
+      SEL_CH_SEED_Q:           read_data = APB_DATA_W'(addr_cfg.seed_q);
+      SEL_CH_CODE: begin
+        read_data[CH_CODE_DEGREE_LSB+:CH_CODE_DEGREE_W]   = addr_cfg.degree;
+        read_data[CH_CODE_SPACING_LSB+:CH_CODE_SPACING_W] = addr_cfg.spacing;
+      end
+      SEL_CH_PERIOD:           read_data = APB_DATA_W'(addr_cfg.period);
+      SEL_CH_NCO_FREQ:         read_data = addr_cfg.nco_freq;
+      SEL_CH_START_INDEX:      read_data = addr_cfg.start_index;
+      SEL_CH_START_CHIP:       read_data = APB_DATA_W'(addr_cfg.start_chip);
+      SEL_CH_START_FRAC:       read_data = APB_DATA_W'(addr_cfg.start_frac);
+      SEL_CH_ACQ_WINDOW:       read_data = APB_DATA_W'(addr_cfg.acq_window);
+      SEL_CH_SAMPLE_INDEX:     read_data = i_index[addr_ch];
+      SEL_CH_AGC_GAIN: begin
+        read_data[CH_AGC_GAIN_VALUE_LSB+:CH_AGC_GAIN_VALUE_W] = i_gain[addr_ch];
+      end
+      SEL_CH_AGC_COUNTS: begin
+        read_data[CH_AGC_COUNTS_LATE_LSB+:CH_AGC_COUNTS_LATE_W] = i_late_count[addr_ch];
+        read_data[CH_AGC_COUNTS_REPLACED_LSB+:CH_AGC_COUNTS_REPLACED_W] = i_replaced_count[addr_ch];
+      end
+      default:                 read_data = '0;
+    endcase
+    if (pwrite) begin
+      read_data = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_r           <= SEL_NONE;
+      ch_r            <= '0;
+      cmd_start_at_r  <= 1'b0;
+      cmd_start_acq_r <= 1'b0;
+      cmd_stop_r      <= 1'b0;
+      static_error_r  <= 1'b0;
+      prdata_r        <= '0;
+    end else if (setup) begin
+      sel_r           <= sel;
+      ch_r            <= addr_ch;
+      cmd_start_at_r  <= cmd_start_at;
+      cmd_start_acq_r <= cmd_start_acq;
+      cmd_stop_r      <= cmd_stop;
+      static_error_r  <= static_error;
+      prdata_r        <= read_data;
+    end
+  end
+
+  // ==========================================================================
+  // APB access phase: state checks and write strobes
+  // ==========================================================================
+
+  glj_state_e access_state;
+  logic       access_startable;
+  logic       state_error;
+  logic       apb_write;
+  logic       cmd_write;
+  logic       start_accept;
+  logic       start_acq_accept;
+  logic       stop_accept;
+
+  assign access_state = i_state[ch_r];
+  assign access_startable = (access_state == STATE_IDLE) || (access_state == STATE_LOST);
+
+  assign state_error = pwrite && ((sel_channel_cfg(
+      sel_r
+  ) && !access_startable) ||
+      ((sel_r == SEL_CH_COMMAND) && (cmd_start_at_r || cmd_start_acq_r) && !access_startable) ||
+      ((sel_r == SEL_CH_COMMAND) && cmd_stop_r && (access_state == STATE_IDLE)));
+
+  assign apb_write = access && pwrite && !static_error_r && !state_error;
+  assign cmd_write = apb_write && (sel_r == SEL_CH_COMMAND);
+  assign start_accept = cmd_write && cmd_start_at_r;
+  assign start_acq_accept = cmd_write && cmd_start_acq_r;
+  assign stop_accept = cmd_write && cmd_stop_r;
+
+  assign prdata = prdata_r;
+  assign pready = i_rst_n;
+  assign pslverr = access && (static_error_r || state_error);
+
+  // ==========================================================================
+  // Global registers
+  // ==========================================================================
+
+  logic [IRQ_W-1:0] irq_clear;
+
+  assign irq_clear = (apb_write && (sel_r == SEL_IRQ_STATUS)) ? pwdata[IRQ_W-1:0] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_enable_r          <= '0;
+      interval_n_r          <= INTERVAL_N_VALUE_W'(INTERVAL_N_RESET);
+      dll_kp_r              <= GAIN_VALUE_W'(DLL_KP_RESET);
+      dll_ki_r              <= GAIN_VALUE_W'(DLL_KI_RESET);
+      fll_kp_pullin_r       <= GAIN_VALUE_W'(FLL_KP_PULLIN_RESET);
+      fll_ki_pullin_r       <= GAIN_VALUE_W'(FLL_KI_PULLIN_RESET);
+      fll_kp_track_r        <= GAIN_VALUE_W'(FLL_KP_TRACK_RESET);
+      fll_ki_track_r        <= GAIN_VALUE_W'(FLL_KI_TRACK_RESET);
+      disc_gain_r           <= GAIN_VALUE_W'(DISC_GAIN_RESET);
+      lock_threshold_r      <= GAIN_VALUE_W'(LOCK_THRESHOLD_RESET);
+      lock_cfg_r            <= LOCK_CFG_RESET;
+      freq_lock_threshold_r <= FREQ_LOCK_THRESHOLD_RESET;
+      agc_enable_r          <= NUM_CHANNELS'(AGC_ENABLE_RESET);
+      agc_setpoint_r        <= AGC_SETPOINT_VALUE_W'(AGC_SETPOINT_RESET);
+      agc_cfg_r             <= AGC_CFG_BLOCK_LOG2_W'(AGC_CFG_RESET);
+      agc_gains_r           <= AGC_GAINS_RESET;
+      agc_sat_r             <= AGC_SAT_RESET;
+      agc_limits_r          <= AGC_LIMITS_RESET;
+      acq_retries_r         <= ACQ_CFG_RETRIES_W'(ACQ_CFG_RESET >> ACQ_CFG_RETRIES_LSB);
+      auto_reacquire_r      <= ACQ_CFG_RESET[ACQ_CFG_AUTO_REACQUIRE_BIT];
+      acq_threshold_r       <= ACQ_THRESHOLD_VALUE_W'(ACQ_THRESHOLD_RESET);
+      acq_timeout_r         <= ACQ_TIMEOUT_VALUE_W'(ACQ_TIMEOUT_RESET);
+    end else if (apb_write) begin
+      case (sel_r)
+        SEL_IRQ_ENABLE:          irq_enable_r <= pwdata[IRQ_W-1:0];
+        SEL_INTERVAL_N:          interval_n_r <= pwdata[INTERVAL_N_VALUE_W-1:0];
+        SEL_DLL_KP:              dll_kp_r <= pwdata[GAIN_VALUE_W-1:0];
+        SEL_DLL_KI:              dll_ki_r <= pwdata[GAIN_VALUE_W-1:0];
+        SEL_FLL_KP_PULLIN:       fll_kp_pullin_r <= pwdata[GAIN_VALUE_W-1:0];
+        SEL_FLL_KI_PULLIN:       fll_ki_pullin_r <= pwdata[GAIN_VALUE_W-1:0];
+        SEL_FLL_KP_TRACK:        fll_kp_track_r <= pwdata[GAIN_VALUE_W-1:0];
+        SEL_FLL_KI_TRACK:        fll_ki_track_r <= pwdata[GAIN_VALUE_W-1:0];
+        SEL_DISC_GAIN:           disc_gain_r <= pwdata[GAIN_VALUE_W-1:0];
+        SEL_LOCK_THRESHOLD:      lock_threshold_r <= pwdata[GAIN_VALUE_W-1:0];
+        SEL_LOCK_CFG:            lock_cfg_r <= pwdata;
+        SEL_FREQ_LOCK_THRESHOLD: freq_lock_threshold_r <= pwdata;
+        SEL_AGC_ENABLE:          agc_enable_r <= pwdata[NUM_CHANNELS-1:0];
+        SEL_AGC_SETPOINT:        agc_setpoint_r <= pwdata[AGC_SETPOINT_VALUE_W-1:0];
+        SEL_AGC_CFG:             agc_cfg_r <= pwdata[AGC_CFG_BLOCK_LOG2_W-1:0];
+        SEL_AGC_GAINS:           agc_gains_r <= pwdata;
+        SEL_AGC_SAT:             agc_sat_r <= pwdata;
+        SEL_AGC_LIMITS:          agc_limits_r <= pwdata;
+        SEL_ACQ_CFG: begin
+          acq_retries_r    <= pwdata[ACQ_CFG_RETRIES_LSB+:ACQ_CFG_RETRIES_W];
+          auto_reacquire_r <= pwdata[ACQ_CFG_AUTO_REACQUIRE_BIT];
+        end
+        SEL_ACQ_THRESHOLD:       acq_threshold_r <= pwdata[ACQ_THRESHOLD_VALUE_W-1:0];
+        SEL_ACQ_TIMEOUT:         acq_timeout_r <= pwdata[ACQ_TIMEOUT_VALUE_W-1:0];
+        default:                 ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Channel control copy
+  // ==========================================================================
+
+  // One register per channel rather than one array, so the copy stays in
+  // flops instead of being inferred as a memory over the flop limit
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_ch_cfg
+    glj_ctrl_ch_cfg_t cfg_r;
+    logic             cfg_write;
+
+    assign cfg_write = apb_write && (ch_r == CH_W'(ch));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cfg_r <= CH_CFG_RESET;
+      end else if (cfg_write) begin
+        case (sel_r)
+          SEL_CH_POLY_I:      cfg_r.poly_i <= pwdata[LFSR_W-1:0];
+          SEL_CH_POLY_Q:      cfg_r.poly_q <= pwdata[LFSR_W-1:0];
+          SEL_CH_SEED_I:      cfg_r.seed_i <= pwdata[LFSR_W-1:0];
+          SEL_CH_SEED_Q:      cfg_r.seed_q <= pwdata[LFSR_W-1:0];
+          SEL_CH_CODE: begin
+            cfg_r.degree  <= pwdata[CH_CODE_DEGREE_LSB+:CH_CODE_DEGREE_W];
+            cfg_r.spacing <= pwdata[CH_CODE_SPACING_LSB+:CH_CODE_SPACING_W];
+          end
+          SEL_CH_PERIOD:      cfg_r.period <= pwdata[CHIP_W-1:0];
+          SEL_CH_NCO_FREQ:    cfg_r.nco_freq <= pwdata;
+          SEL_CH_START_INDEX: cfg_r.start_index <= pwdata;
+          SEL_CH_START_CHIP:  cfg_r.start_chip <= pwdata[CHIP_W-1:0];
+          SEL_CH_START_FRAC:  cfg_r.start_frac <= pwdata[PHASE_FRAC_W-1:0];
+          SEL_CH_ACQ_WINDOW:  cfg_r.acq_window <= pwdata[ACQ_WINDOW_W-1:0];
+          default:            ;
+        endcase
+      end
+    end
+
+    assign ch_cfg[ch] = cfg_r;
+  end
+
+  // ==========================================================================
+  // Configuration outputs
+  // ==========================================================================
+
+  assign o_loop_cfg.interval_n = interval_n_r;
+  assign o_loop_cfg.dll_kp = dll_kp_r;
+  assign o_loop_cfg.dll_ki = dll_ki_r;
+  assign o_loop_cfg.fll_kp_pullin = fll_kp_pullin_r;
+  assign o_loop_cfg.fll_ki_pullin = fll_ki_pullin_r;
+  assign o_loop_cfg.fll_kp_track = fll_kp_track_r;
+  assign o_loop_cfg.fll_ki_track = fll_ki_track_r;
+  assign o_loop_cfg.disc_gain = disc_gain_r;
+  assign o_loop_cfg.lock_threshold = lock_threshold_r;
+  assign o_loop_cfg.lock_max = lock_cfg_r[LOCK_CFG_LOCK_MAX_LSB+:LOCK_CFG_LOCK_MAX_W];
+  assign o_loop_cfg.freq_lock_threshold = freq_lock_threshold_r;
+
+  assign o_agc_cfg.setpoint = agc_setpoint_r;
+  assign o_agc_cfg.block_log2 = agc_cfg_r;
+  assign o_agc_cfg.kp = agc_gains_r[AGC_GAINS_KP_LSB+:AGC_GAINS_KP_W];
+  assign o_agc_cfg.ki = agc_gains_r[AGC_GAINS_KI_LSB+:AGC_GAINS_KI_W];
+  assign o_agc_cfg.sat_limit = agc_sat_r[AGC_SAT_LIMIT_LSB+:AGC_SAT_LIMIT_W];
+  assign o_agc_cfg.attack_step = agc_sat_r[AGC_SAT_ATTACK_STEP_LSB+:AGC_SAT_ATTACK_STEP_W];
+  assign o_agc_cfg.gain_min = agc_limits_r[AGC_LIMITS_GAIN_MIN_LSB+:AGC_LIMITS_GAIN_MIN_W];
+  assign o_agc_cfg.gain_max = agc_limits_r[AGC_LIMITS_GAIN_MAX_LSB+:AGC_LIMITS_GAIN_MAX_W];
+
+  assign o_agc_enable = agc_enable_r;
+
+  // The capture shift follows the setpoint through a register, because the
+  // compare against fifteen limits is too deep for the command path.
+  always_ff @(posedge i_clk) begin
+    acq_shift_r <= acq_shift(agc_setpoint_r);
+  end
+
+  assign o_acq_shift      = acq_shift_r;
+  assign o_acq_threshold  = acq_threshold_r;
+  assign o_acq_timeout    = acq_timeout_r;
+  assign o_acq_retries    = acq_retries_r;
+  assign o_auto_reacquire = auto_reacquire_r;
+
+  assign o_ch_cfg         = ch_cfg;
+  assign o_interval_n     = interval_n_r;
+  assign o_lock_track     = lock_cfg_r[LOCK_CFG_LOCK_TRACK_LSB+:LOCK_CFG_LOCK_TRACK_W];
+  assign o_pullin_limit   = lock_cfg_r[LOCK_CFG_PULLIN_LIMIT_LSB+:LOCK_CFG_PULLIN_LIMIT_W];
+  assign o_irq_enable     = irq_enable_r;
+  assign o_irq_clear      = irq_clear;
+
+  assign o_write          = apb_write;
+  assign o_command        = cmd_write;
+  assign o_start_at       = start_accept;
+  assign o_start_acq      = start_acq_accept;
+  assign o_stop           = stop_accept;
+  assign o_ch             = ch_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_pready_outside_reset :
+  assert property (@(posedge i_clk) i_rst_n |-> pready);
+
+  a_pready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !pready);
+
+  a_pslverr_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pslverr |-> access);
+
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup));
+
+  a_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {start_accept, start_acq_accept, stop_accept}
+  ));
+`endif
+
+endmodule
