@@ -17,13 +17,8 @@ fi
 
 # candidate lines: RTL statements that hold an operator from the fixed list
 candidates=$(mktemp)
-for file in $(find rtl -name '*.sv' ! -path 'rtl/pkg/*' ! -path 'rtl/macros/*' ! -name '*_table.sv' | sort); do
-  awk -v f="$file" '
-    /^[[:space:]]*\/\// { next }
-    /assert|assume|cover|\$error|\$display|\$fatal|localparam|parameter|import|include/ { next }
-    /(==|!=|<=|>=|<|>|&&|\|\||[+-]|\^|~|!|1'"'"'b[01])/ { printf "%s\t%d\n", f, NR }
-  ' "$file"
-done > "$candidates"
+python3 scripts/mutants_lines.py $(find rtl -name '*.sv' ! -path 'rtl/pkg/*' ! -path 'rtl/macros/*' \
+  ! -name '*_table.sv' ! -name '*_pkg.sv' | sort) > "$candidates"
 
 # control lines: control-path files and state, valid, count and handshake statements
 grep -E '^rtl/(ctrl|head)/' "$candidates" > "$candidates.control" || true

@@ -66,13 +66,16 @@ def main():
         with open(path) as source:
             text = source.read().split("\n")[int(line) - 1]
         code = text.split("//")[0]
+        target = re.match(r"^\s*[\w\.\[\]\+:\-\s]+?<=", code)
+        head = target.group(0) if target else ""
+        code = code[len(head):]
         # operator order rotates with the row number so the faults spread over the list
         order = OPERATORS[number % len(OPERATORS):] + OPERATORS[:number % len(OPERATORS)]
         for name, pattern, replacement in order:
             match = re.search(pattern, code)
             if match:
-                new = code[:match.start()] + replacement + code[match.end():]
-                new_text = new + text[len(code):]
+                new = head + code[:match.start()] + replacement + code[match.end():]
+                new_text = new + text[len(head) + len(code):]
                 print("\t".join([f"m{number:02d}", unit_of(path), kind, path, line, name,
                                  text.strip(), new_text.strip(), test_of(path)]))
                 break
