@@ -1,0 +1,137 @@
+<!--
+============================================================================
+README.md
+Gilleleje-PSK overview, builds, results and known issues
+============================================================================
+-->
+
+# Gilleleje-PSK
+
+Gilleleje-PSK is a 32-channel QPSK pilot measurement receiver for the
+monitoring path of an off-air repeater. For every channel it measures the
+code phase of the pilot, its carrier frequency by phase-slope regression over
+up to 150 segments of 256 chips, and its level, and it closes an AGC loop in
+1/64 dB steps through the channelizer that feeds it. All 32 channels share one
+input stream at up to one sample per clock at 384 MHz. The block is written in
+SystemVerilog for the ASAP7 flow.
+
+## Block diagram
+
+```
+ s_axis_sample ─► glj_head ─► glj_interp ─► glj_nco ─► glj_track ─► glj_freq ─► glj_ctrl ─► m_axis_rec
+ (I, Q, channel)  index,      half-band,    phase,     E/P/L        CORDIC,     states,
+                  run mode,   cubic E/P/L,  derotate   correlators  unwrap,     records,
+                  starts      DLL filter               glj_pngen    regression, APB, irq
+                     │             ▲                   code bank    FLL             │
+                     │             └── DLL, FLL and mode tables ◄───────────────────┘
+                     └─► glj_agc ─► m_axis_gain                    glj_jump (LFSR jumps)
+```
+
+## Features
+
+- 32 channels, one sample per clock in any channel order, context RAMs with
+  forwarding for same-channel samples.
+- Codes defined by software as Galois LFSR polynomial and seed pairs of degree
+  2 to 25, truncated to any period from 2 to 2^25 − 1, with a GF(2) jump engine
+  for starts at any code phase.
+- Half-band upsampling by two ahead of the cubic Farrow interpolator, early,
+  prompt and late at a programmable half-spacing (default 1/8 chip), a
+  second-order DLL on the normalised early-minus-late discriminator.
+- 32-bit NCO per channel with a quarter-wave sine table and first-order
+  correction.
+- 16-iteration pipelined vectoring CORDIC, unwrap against a second-order
+  phase prediction, 48-bit regression sums, separate interval finalisation,
+  second-order FLL.
+- Per-channel AGC over blocks of 128 to 1,024 samples with a log2 table,
+  second-order loop, fast attack on saturation and gain words that carry
+  their apply index.
+- APB4 registers, a level interrupt and 128-bit measurement records.
+
+The interface, registers and record formats are specified in
+`doc/interface.rst`.
+
+## Builds
+
+| Build | Parameters | Content |
+|---|---|---|
+| Default | `ACQ_EN=1 FLL_EN=1` | Every unit, FLL closed into the NCO |
+| Tracking only | `ACQ_EN=0 FLL_EN=0` | No acquisition, NCO at its programmed frequency, regression reported |
+
+## Running
+
+The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
+slang on both shipped builds), `make test` (unit and top-level tests on fixed
+seeds with assertions on and random initial state), `make elab` (Yosys checks
+for latches, loops, undriven and multiply driven nets) and `make mutants`
+(planted one-line faults, dv/mutants/mutants.tsv). `bash .ci/run` installs what
+is missing and calls it. Tests listed in `dv/known_failures.txt` are reported
+as known issues and do not fail the run.
+
+Longer runs are separate targets: `make uc1`, `make uc1_open`, `make uc2`,
+`make uc4`, `make corners` and `make check_model` (accuracy, doc/results.rst),
+and `make synth` (synthesis and floorplan in the OpenROAD flow for ASAP7).
+
+## Results
+
+Each figure names the make target that measured it.
+
+| Figure | Requirement | Measured | Make target |
+|---|---|---|---|
+| Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.387 Hz = 1.044 × CRB, 1.001 × model | `make uc1` |
+| Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.433 Hz = 1.069 × CRB, 1.001 × model | `make uc1_open` |
+| Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01256 chip | `make uc2` |
+| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.031 chip (miss) | `make uc2` |
+| Use case 4, settling after 30 dB, L = 128 | 500 µs | 499 µs | `make uc4` |
+| Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | −0.022 to +0.007 dB | `make uc4` |
+| NCO SFDR, 22 frequency words | ≥ 90 dBc | 109.1 dBc worst | `make test-nco_sfdr` |
+| CORDIC angle, 493,272 vectors | ≤ 2 LSB of 16-bit turn | 0.82 LSB | `make test-freq_cordic` |
+| Jump latency, degree 2 and 25 | < 64 cycles | 30 and 53 cycles | `make test-jump` |
+| Segment table write, 32 segments back to back | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
+| Interval finalisation, 32 channels together | ≤ 76,800 clocks | 5,674 clocks | `make test-freq_noise` |
+| Clock at the slow corner, before placement | 2.604 ns, no negative slack | +772 ps worst slack | `make synth` |
+| Cells, default build (before the acquisition engine was wired) | | 647,519 cells, 50 macros | `make synth` |
+
+The use-case figures are from seed 1. Use case 3 (acquisition) has not been
+measured at the top level.
+
+## Known issues
+
+Each line names the issue and its reason. Failing tests stay in the suite and
+are listed in `dv/known_failures.txt`.
+
+- Use case 3 (blind acquisition) has no top-level test yet. `glj_acq` passes
+  its own testbench against an independent correlator model (`make
+  test-acq_search` and three more), and START_ACQ, the queue and the handoff
+  pass the control unit's tests with a model of `glj_acq`, but no committed
+  top-level run acquires a channel, so the 95-of-100 and false-alarm figures
+  are not measured.
+- At −17 dB the design's DLL settles about 0.003 chip from the reference
+  model's, so `make uc1` finds records up to 119 NCO units from the model
+  against a tolerance of 9, and 9 of 200 trials refer their code phase to a
+  reference index one sample earlier. The cause has not been found.
+- `make uc2`: on a two-ray channel at 0.75-chip spacing the design drifts up to
+  0.031 chip from the model, against 1/128 chip.
+- `make uc4`: after a 30 dB step the AGC settles to 0.25 dB in 499 µs with
+  128-sample blocks but takes 657, 891 and 1,957 µs with 256, 512 and
+  1,024-sample blocks. The gain word applies 256 samples after its block, so a
+  full correction per block rings. The loop gains need a tuned setting per
+  block length.
+- `make corners`: on truncated periods with ±10 ppm code Doppler the DLL lags
+  by up to 0.41 chip for tens of milliseconds at the reset gains, and the
+  design reads up to 0.015 chip below the model at −10 ppm.
+- `top_period_wrap`: with a period of 3 chips the record frequency moves 335
+  NCO units from the model from the fourth interval on, against 270.
+- `interp_bias_narrow`: the early-late bias reaches 0.004 chip at half-spacing
+  4/64. Spacings from 8/64 (the default) stay within 0.0013 chip.
+- Records of one channel waiting in two of the record builder's source queues
+  can leave out of event order (for example lock lost followed at once by
+  STOP), which the specification forbids. No test shows it yet.
+- Size: the default build synthesizes to about 650,000 cells (interpolator
+  220,000, frequency unit 127,000, control 100,000) before the acquisition
+  engine (about 196,000 cells alone) is counted. The pipeline copies of the
+  configuration are flops in every unit. `make pnr` has not been run, and
+  layout of the full block would have to go unit by unit.
+- Coverage (line, branch and cover points) is not collected yet, and the
+  formal proofs run outside `make ci`.
+- The mutant runs of `dv/mutants/mutants.tsv` are listed with their outcome in
+  `build/mutants/summary.txt`; survivors are listed in `dv/mutants/known.tsv`.
