@@ -8,8 +8,8 @@
 Design review
 ####################
 
-The plan was reviewed twice before and during design by reviewers who had no
-part in it and worked concrete cases through it. Every fault they could show
+The plan was reviewed twice, before and during design, by reviewers who had
+no part in it and worked concrete cases through it. Every fault they could show
 is listed below with its severity, the fix in the design and the test or run
 that covers it. A test named here is a ``make test`` test unless another make
 target is given. A row whose test does not exist yet says so.
@@ -37,7 +37,8 @@ The table below lists the faults of the first review.
      - Index, run mode, generation, armed start and AGC enable are reset flops
        in glj_head. The index counts every accepted sample. A start clears the
        interpolator history.
-     - Top test ``reset_mid``; head unit test; Icarus run from X not yet built
+     - ``top_reset_mid``, ``top_reset_all``, ``head``; the Icarus run from X is
+       not yet part of the suite
    * - 1.2
      - A handoff start index taken from the next sample after the search moved
        with other channels' jump traffic, so an acquired channel's records
@@ -45,8 +46,8 @@ The table below lists the faults of the first review.
      - Serious
      - Handoff at a fixed distance from the capture, replica lane first on the
        jump engine.
-     - Acquisition is not built yet; planned test: identical acquisition
-       records with and without START_AT traffic on other channels
+     - Not tested yet; planned: identical acquisition records with and
+       without START_AT traffic on other channels
    * - 1.3
      - An armed start compared late in the pipeline could be missed, fire
        2^32 samples later, or be both taken and refused, and an unsigned
@@ -54,121 +55,121 @@ The table below lists the faults of the first review.
      - Serious
      - Compare and consume in flops at the head, exactly one starting sample,
        passed decided modulo 2^32.
-     - Head unit test (arm before, on and after the matching sample, modulo
-       compare at the half-range edges)
+     - ``head`` (arm before, on and after the matching sample, modulo compare
+       at the half-range edges), ``top_start_arm``
    * - 1.4
      - A jump queued for a cancelled start armed the old start after STOP and
        a new START_AT, and a 2-bit epoch wrapped after four quick restarts.
      - Serious
      - 4-bit generation changed by every start and stop, carried by jumps,
        segments, table entries and records, stale work dropped.
-     - Ctrl unit test (STOP at each step of a start); top test of sixteen quick
-       restarts not yet written
+     - ``ctrl`` (STOP at each step of a start and of an acquisition),
+       ``top_restarts`` (sixteen quick restarts)
    * - 1.5
      - A capture whose channel stops sending held the acquisition engine for
        ever, and STOP acted only at the channel's next sample.
      - Serious
      - STOP acts at once in glj_ctrl; capture timeout in glj_acq.
-     - STOP part: ctrl unit test. Capture part: acquisition not built yet
+     - ``ctrl`` (STOP with the channel queued, in capture and in search),
+       ``acq_control`` (capture timeout, STOP at five points)
    * - 1.6
      - The last pull-in FLL update landed inside the first track interval, so
        the NCO frequency changed within it.
      - Serious
      - glj_ctrl notifies glj_freq of the track decision, no FLL update from the
        following segment, entries carry unit kind and index.
-     - Top test ``one_channel`` (first track record against the model with a
-       large initial offset); freq and interp unit tests
+     - ``top_one_channel`` (first track record against the model with a large
+       initial offset), ``freq_exact``, ``interp_tables``
    * - 1.7
      - AGC loop state written back by following same-channel samples
        overwrote the block-end update.
      - Serious
      - Loop state and gain in a separate table written only at block end.
-     - AGC unit test (long same-channel run); top test ``agc_run``
+     - ``agc_same_channel``, ``top_agc_run``
    * - 1.8
      - Unwrapping against the previous raw phase slips a turn often enough at
        -17 dB to ruin 1 to 3% of 150-segment trials.
      - Serious
      - Unwrap against a second-order prediction, in RTL and model.
-     - Freq unit test (near half a turn per segment); use case 1 run not yet
-       built
+     - ``freq_noise``; ``make uc1``; ``make corners`` (0.4997 turn per segment
+       without a slip)
    * - 1.9
      - Early and late at half a chip give 0.0167 chip RMS, above 1/64.
      - Serious
      - Three evaluations per chip at a programmable half-spacing (default
        1/8 chip) and a coherent residual in the record.
-     - Interp unit test; use case 2 run not yet built
+     - ``interp_bias``; ``make uc2`` (0.01256 chip RMS)
    * - 1.10
      - Acquisition detection probability about 0.88 to 0.92 with straddle,
        quantisation and carrier losses.
      - Serious
      - Straddle cells, threshold for the larger cell count, capture shift from
        the AGC setpoint, loss budget in the specification.
-     - Acquisition not built yet; planned use case 3 runs
+     - ``acq_search`` for the cells and threshold; the use case 3 runs are not
+       written yet
    * - 1.11
      - APB reads stealing pipeline read ports held tready low half the time.
      - Serious
      - Configuration held twice, the control copy serving APB; tready low
        only in reset.
-     - Assertion on tready in the top testbench; back-to-back APB read test not
-       yet written
+     - ``top_apb_reads`` with the tready assertion of the top testbench
    * - 1.12
      - A one-cycle square-and-reduce by a programmable polynomial is about
        4.8 ns, and a bit-serial seed multiply brings a jump to 78 cycles.
      - Serious
      - Reduction table built per jump, one-cycle square and reduce by XOR of
        rows, one-cycle seed multiply.
-     - Pngen unit test measures jump latency for degrees 2 and 25; ``make
-       synth`` times the jump engine
+     - ``jump`` (30 and 53 cycles for degrees 2 and 25); ``make synth``
    * - 1.13
      - Interval finalisation on the segment path pushed the last table write
        to 577 clocks, past the limit.
      - Minor
      - Separate finalisation engine with one interval to finish.
-     - Freq unit test with 32 channels ending together
+     - ``freq_noise`` (5,674 clocks for 32 intervals ending together)
    * - 1.14
      - With one point per sample a skipped segment end lost its update.
      - Minor
      - Chip-centre timing, no chip lost or repeated.
-     - Interp unit test with a drifting rate
+     - ``interp_track``; ``make corners`` (code Doppler over many segments)
    * - 1.15
      - GAIN_LEAD of 64 was shorter than the queue and backpressure delay, and
        a 32-bit word could not hold a 32-bit index with the gain.
      - Minor
      - GAIN_LEAD 256, 16-bit index with a modular window, late words
        re-stamped and counted.
-     - AGC unit test with long TREADY low
+     - ``agc_backpressure``, ``top_gain_backpressure``
    * - 1.16
      - With P = 256 and W = 256, cells 0 and 511 are neighbours modulo the code
        but were listed as two peaks.
      - Minor
      - Peak distance modulo 2P.
-     - Acquisition not built yet
+     - ``acq_codes`` (pilot across the window wrap, P = 127)
    * - 1.17
      - Periods below 256 were refused and the handoff sum could need three
        subtractions.
      - Minor
      - Any period from 2, partial windows, offset reduced modulo 2P.
-     - Top test ``period_wrap`` (P = 127) for tracking; acquisition part not
-       built yet
+     - ``top_period_wrap`` (P = 3, 127 and 1,000; fails on P = 3, listed),
+       ``acq_codes`` (P = 2, 3 and 127)
    * - 1.18
      - A handoff that reinitialised all contexts reset the AGC as pull-in
        began.
      - Minor
      - The AGC runs on its own enable, independent of starts.
-     - Top test ``agc_run``; handoff part not built yet
+     - ``top_agc_run``; continuity through a handoff is not tested yet
    * - 1.19
      - With correlated noise a 64-sample block has a log-of-mean bias of about
        -0.064 dB.
      - Minor
      - Blocks of 128 to 1,024 samples, bias stated per length.
-     - Theory script ``dv/theory/crb.py``; use case 4 run not yet built
+     - ``dv/theory/crb.py``; ``make uc4`` (mean error within 0.022 dB)
    * - 1.20
      - The budgets depend on whether chip SNR is per chip or per sample and on
        the pulse shape.
      - Minor
      - Chip SNR is Ec/N0, RRC roll-off 0.22 in the channelizer model for
        chips and noise.
-     - Channelizer calibration test
+     - ``channelizer``
 
 2. Second review
 ================
@@ -194,7 +195,8 @@ The table below lists the cases of the second review.
      - The input is upsampled by two with a 15-tap half-band filter, and each
        of early, prompt and late is interpolated in the centre interval of its
        own four-sample window. The computed bias falls to 0.0008 chip.
-     - Interp unit test (noise-free balance point over fractional delays)
+     - ``interp_bias`` (0.0013 chip at spacings 8/64 to 32/64);
+       ``interp_bias_narrow`` fails at 4/64 and is listed
    * - 2.2
      - The record added the interval-average residual to the local code phase
        at the interval's last sample. When the local code moves within the
@@ -203,8 +205,7 @@ The table below lists the cases of the second review.
      - Serious
      - The record reports the interval average of the local code phase plus
        the average residual, referred to the interval's middle sample.
-     - Freq unit test (code phase with a moving local code); top test
-       ``one_channel`` against the model
+     - ``freq_exact``, ``top_one_channel`` against the model
    * - 2.3
      - Straddle cells, being sums of two correlated cells, have about 3.4
        times the noise power of ordinary cells but share one threshold, so
@@ -213,7 +214,8 @@ The table below lists the cases of the second review.
      - Straddle energies are scaled by the noise-power ratio before the
        noncoherent sums, peak list and noise floor (specification, acquisition
        section).
-     - Acquisition not built yet; planned use case 3 runs
+     - ``acq_search`` checks the scaled energies against the model; use case
+       3 runs not written yet
    * - 2.4
      - A stalled gain word must either change while TVALID is high, which
        AXI4-Stream forbids, or arrive with an expired index and wait 2^16
@@ -221,12 +223,12 @@ The table below lists the cases of the second review.
      - Serious
      - Presented words are held stable. The channelizer applies a word whose
        index has passed at its next sample (window of 256 samples ahead).
-     - AGC unit test (long TREADY low, stability assertion); top test
-       ``backpressure``
+     - ``agc_backpressure``, ``top_gain_backpressure``
    * - 2.5
      - The acquisition tap carries no derotated value on every other sample,
        so a programmed base frequency is not removed from the capture.
      - Serious
      - In acquire, glj_nco derotates every input sample with the current
        phase and passes it to the capture.
-     - NCO unit test of the acquire path; capture part not built yet
+     - ``nco_phase`` (acquire path), ``acq_search`` (capture of derotated
+       samples)
