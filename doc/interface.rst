@@ -404,9 +404,10 @@ zero at start. From segment j
 
 and r takes effect from the first chip of segment j + 2. The rate is held at
 zero in acquire and is saturated to ±2^-3 sample per chip, and I is clamped
-to the same range. In fixed point, with D in units of 2^-15 and I and r in
-units of 2^-24 sample per chip, the increments are floor(DLL_KI · D / 2^20)
-and floor(DLL_KP · D / 2^12). A new run restarts I at zero: the first
+to the same range. In fixed point, with D in units of 2^-15, I is kept
+exactly in units of 2^-44 sample per chip (its increment is DLL_KI · D), and
+r in units of 2^-24 is floor(I · 2^24) + floor(DLL_KP · D / 2^12). Flooring
+each increment of I instead would bias it towards negative rates. A new run restarts I at zero: the first
 discriminator of a new generation, or a segment 0 that does not follow the
 same run's segment 65,535.
 

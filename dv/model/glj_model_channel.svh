@@ -52,6 +52,7 @@ class glj_model_channel;
   cplx_t history[HISTORY];
   real theta;
   real fll_now;
+  real fll_used;
   real half_spacing;
   real tau_next;
   longint chip_count;
@@ -399,6 +400,7 @@ class glj_model_channel;
 
     // Chip due on this sample
     due = longint'($floor(tau_next)) + longint'(EVAL_DELAY);
+    fll_used = fll_now;
     if (due < rel - 1) begin
       $error("model ch %0d: chip at %f missed on sample %0d", ch, tau_next, rel - 1);
     end
@@ -408,7 +410,7 @@ class glj_model_channel;
 
     // NCO advance after the sample
     if (state == ST_PULLIN || state == ST_TRACK) begin
-      theta = theta + (real'(cfg.nco_freq) + fll_now) / TWO_POW_32;
+      theta = theta + (real'(cfg.nco_freq) + fll_used) / TWO_POW_32;
       theta = theta - $floor(theta);
     end
   endfunction
@@ -504,9 +506,22 @@ class glj_model_channel;
     end
 
     // DLL
-    disc = (mag_late + mag_early > 0.0) ? (mag_late - mag_early) / (mag_late + mag_early) : 0.0;
-    dll_integrator = dll_integrator + real'(loop.dll_ki) * disc / 536870912.0;
-    rate = clamp(dll_integrator + real'(loop.dll_kp) * disc / 2097152.0, -RATE_LIMIT, RATE_LIMIT);
+    // Discriminator from the 16-bit magnitudes, DLL in its fixed point
+    begin
+      real early_lsb;
+      real late_lsb;
+      real disc_lsb;
+      early_lsb = $floor(mag_early + 0.5);
+      late_lsb = $floor(mag_late + 0.5);
+      disc = (late_lsb + early_lsb > 0.0) ? (late_lsb - early_lsb) / (late_lsb + early_lsb) : 0.0;
+      disc_lsb = (disc < 0.0) ? -$floor(-disc * 32768.0 + 0.5) : $floor(disc * 32768.0 + 0.5);
+      disc_lsb = clamp(disc_lsb, -32768.0, 32767.0);
+      dll_integrator = clamp(dll_integrator + real'(loop.dll_ki) * disc_lsb / 17592186044416.0,
+                             -RATE_LIMIT, RATE_LIMIT);
+      rate = clamp(($floor(dll_integrator * 16777216.0) +
+                    $floor(real'(loop.dll_kp) * disc_lsb / 4096.0)) / 16777216.0,
+                   -RATE_LIMIT, RATE_LIMIT);
+    end
     rate_table[seg+2] = rate;
 
     if (trace) begin

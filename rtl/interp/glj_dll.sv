@@ -112,7 +112,14 @@ module glj_dll
 
   // A new run restarts the integrator: a segment 0 that does not follow the
   // channel's own segment 65535, or the first discriminator of a generation.
-  rate_t integ_r[NUM_CHANNELS];
+  // The integrator keeps the KI product's fraction bits and is floored only
+  // where the rate is formed; flooring each increment made it a ratchet that
+  // walked the code phase one way at low SNR.
+  typedef logic signed [RATE_W+KI_SHIFT-1:0] fine_t;
+  typedef logic signed [RATE_W+KI_SHIFT:0] fine_sum_t;
+  localparam fine_sum_t FINE_MAX = fine_sum_t'(RATE_MAX) <<< KI_SHIFT;
+  localparam fine_sum_t FINE_MIN = -FINE_MAX;
+  fine_t integ_r[NUM_CHANNELS];
   logic tag_valid_r[NUM_CHANNELS];
   logic [GEN_W-1:0] tag_gen_r[NUM_CHANNELS];
   logic [UNIT_W-1:0] tag_unit_r[NUM_CHANNELS];
@@ -120,18 +127,21 @@ module glj_dll
   logic same_run;
   logic continues;
   logic restart;
-  rate_t integ_old;
-  rate_t integ_nxt;
-  sum_t ki_term;
+  fine_t integ_old;
+  fine_t integ_nxt;
+  fine_sum_t integ_sum;
+  rate_t integ_rate;
   sum_t kp_term;
 
   assign same_run  = tag_valid_r[disc_index] && (tag_gen_r[disc_index] == disc.gen);
   assign continues = same_run && (disc.seg_unit == tag_unit_r[disc_index] + 1'b1);
   assign restart   = !same_run || ((disc.seg_unit == '0) && !continues);
   assign integ_old = restart ? '0 : integ_r[disc_index];
-  assign ki_term   = RATE_SUM_W'(ki_product >>> KI_SHIFT);
   assign kp_term   = RATE_SUM_W'(kp_product >>> KP_SHIFT);
-  assign integ_nxt = clamp_rate(RATE_SUM_W'(integ_old) + ki_term);
+  assign integ_sum = fine_sum_t'(integ_old) + fine_sum_t'(ki_product);
+  assign integ_nxt = (integ_sum > FINE_MAX) ? fine_t'(FINE_MAX) :
+      (integ_sum < FINE_MIN) ? fine_t'(FINE_MIN) : fine_t'(integ_sum);
+  assign integ_rate = rate_t'(integ_nxt >>> KI_SHIFT);
 
   always_ff @(posedge i_clk) begin
     if (disc.valid) begin
@@ -166,7 +176,7 @@ module glj_dll
     sum_ch_r    <= disc.ch;
     sum_gen_r   <= disc.gen;
     sum_unit_r  <= disc.seg_unit;
-    integ_sum_r <= integ_nxt;
+    integ_sum_r <= integ_rate;
     kp_term_r   <= kp_term;
     if (!i_rst_n) begin
       sum_valid_r <= 1'b0;

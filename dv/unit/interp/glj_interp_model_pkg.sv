@@ -263,8 +263,9 @@ package glj_interp_model_pkg;
       same_run = chan.dll_seen && chan.dll_gen == disc.gen;
       continues = same_run && longint'(disc.seg_unit) == (chan.dll_unit + 1) % UNIT_MOD;
       if (!same_run || (disc.seg_unit == 0 && !continues)) chan.integrator = 0;
-      chan.integrator = clamp(chan.integrator + ((longint'(dll_ki) * d) >>> 20));
-      r = clamp(chan.integrator + ((longint'(dll_kp) * d) >>> 12));
+      // Integrator kept to 2^-44 sample per chip, floored when the rate is formed
+      chan.integrator = clamp_fine(chan.integrator + longint'(dll_ki) * d);
+      r = clamp((chan.integrator >>> 20) + ((longint'(dll_kp) * d) >>> 12));
       chan.dll_seen = 1;
       chan.dll_gen = disc.gen;
       chan.dll_unit = disc.seg_unit;
@@ -281,6 +282,12 @@ package glj_interp_model_pkg;
     static function longint clamp(longint value);
       if (value > RATE_LIMIT) return RATE_LIMIT;
       if (value < -RATE_LIMIT) return -RATE_LIMIT;
+      return value;
+    endfunction
+
+    static function longint clamp_fine(longint value);
+      if (value > (RATE_LIMIT <<< 20)) return RATE_LIMIT <<< 20;
+      if (value < -(RATE_LIMIT <<< 20)) return -(RATE_LIMIT <<< 20);
       return value;
     endfunction
 
