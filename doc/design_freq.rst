@@ -164,8 +164,10 @@ the gain of 16 iterations. The product is shifted back by the normalisation
 shift, rounded to 2^11 units of the correlation sum and saturated to 16 bits.
 The latency is 24 clocks.
 
-The accuracy measured over every 16-bit angle at five radii and 100,000
-random vectors is listed below.
+The accuracy was measured over every 16-bit angle at nine radii from 1.3e8
+down to 5, over every vector with both components within +-64 and over
+100,000 random vectors. The radii include 57,344 and 71,680, which are prompt
+magnitudes of 28 and 35 in 2^11 units. The results are listed below.
 
 .. list-table:: CORDIC accuracy
    :header-rows: 1
@@ -176,6 +178,9 @@ random vectors is listed below.
    * - Angle
      - 0.82 LSB of a 16-bit turn
      - Specified within 2 LSB
+   * - Angle below a magnitude of 64 (2^11 units)
+     - 0.81 LSB of a 16-bit turn
+     - Normalisation keeps small vectors at full precision
    * - Magnitude
      - 1 LSB
      - Against the exact magnitude rounded to 2^11 units
@@ -336,7 +341,9 @@ record frequency therefore uses the last pull-in correction for the first
 two intervals of a track run and the correction written two intervals back
 for every later one. This is the current C when the first interval is
 finalised and the previous C after that, because each finalisation writes
-exactly one update. With ``FLL_EN = 0`` the correction is zero.
+exactly one update. The finaliser reads C in its code phase step rather than
+at load, so an update of the channel's previous interval that is still in the
+FLL pipeline has always landed. With ``FLL_EN = 0`` the correction is zero.
 
 4. Interval finalisation
 ========================
@@ -365,7 +372,7 @@ are listed below with their clocks.
      - Result
    * - Load
      - 1
-     - Configuration, correction in force, reciprocal entry
+     - Configuration, reciprocal entry
    * - Scaled sum
      - 10
      - (N - 1) sum phi
@@ -389,7 +396,7 @@ are listed below with their clocks.
      - sum \|P_j\| / N
    * - Code phase
      - 36
-     - Offset, value and the modulo P
+     - Offset, value, the modulo P and the correction in force
    * - Frequency
      - 2
      - Record frequency, F in NCO units, FLL lock flag
@@ -480,7 +487,9 @@ the 2-LSB angle bound. Stimulus with exact 16-bit angles makes every pull-in
 FLL entry exact, and the frequency of a record must then agree within about
 one LSB of 2^-40. The code phase must agree within 1/1024 chip. The
 unwrapped phase of every segment is compared with the model's. The
-discriminator must lie within the range that +-1 LSB of the magnitudes allows.
+discriminator must lie within the range that +-1 LSB of the magnitudes allows,
+and it must equal the value formed from the 16-bit magnitudes that the CORDIC
+returned for the segment.
 Lock counts, units, flags, indices and the order of every output are exact.
 In track the per-segment FLL lock flag is not checked, for the reason given
 in section 2.6.
@@ -495,8 +504,8 @@ The tests are listed below, with their results for the seeds in
      - Content
      - Result
    * - freq_cordic
-     - Every 16-bit angle at five radii, exact grid angles, corners,
-       100,000 random vectors
+     - Every 16-bit angle at nine radii down to 5, exact grid angles,
+       corners, every vector within +-64, 100,000 random vectors
      - Pass, angle 0.82 LSB, magnitude 1 LSB
    * - freq_exact
      - 8 staggered channels, exact angles, N = 7, nearly half a turn per

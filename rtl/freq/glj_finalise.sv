@@ -374,7 +374,6 @@ module glj_finalise
         snapshot_r <= queue_head;
       end
       FIN_LOAD: begin
-        correction_force_r <= snapshot_r.first_interval ? i_correction : i_correction_prev;
         period_r <= period_cfg_r[CH_ADDR_W'(snapshot_r.ch)];
         nco_r <= nco_cfg_r[CH_ADDR_W'(snapshot_r.ch)];
         mantissa_r <= table_mantissa;
@@ -442,6 +441,9 @@ module glj_finalise
             PERIOD16_W'(value_mag_r);
       end
       FIN_PHASE: begin
+        // Read here rather than at load, because the previous update of the
+        // channel can still be in the FLL pipeline when a queued snapshot loads
+        correction_force_r <= snapshot_r.first_interval ? i_correction : i_correction_prev;
         if (value_negative_r && (wrapped_r != '0) && (period_r > CHIP_W'(1))) begin
           code_phase_r <= CODE_PHASE_W'(period16 - wrapped_r);
         end else begin

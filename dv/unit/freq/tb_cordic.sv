@@ -12,6 +12,8 @@ module tb_cordic;
   localparam int TAG_W = 2;
   localparam int SWEEP_POINTS = 65536;
   localparam int RANDOM_VECTORS = 100000;
+  localparam int SMALL_GRID = 64;
+  localparam real SMALL_MAG = 64.0;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam real IN_MAX = 134217727.0;
   localparam real GRID_RADIUS = 67108864.0;
@@ -74,6 +76,7 @@ module tb_cordic;
   TestResult result;
   expect_t   expected    [$];
   real       worst_angle;
+  real       worst_small;
   real       worst_mag;
   int        outputs;
 
@@ -149,6 +152,7 @@ module tb_cordic;
         if (item.kind != KIND_ZERO) begin
           error = wrap_half((real'(out_angle) - item.angle_lsb) / ANGLE_SCALE) * ANGLE_SCALE;
           if (abs_real(error) > worst_angle) worst_angle = abs_real(error);
+          if (item.mag < SMALL_MAG && abs_real(error) > worst_small) worst_small = abs_real(error);
           result.check(abs_real(error) <= ANGLE_LIMIT_LSB, $sformatf(
                        "angle of (%0d, %0d): %0d, expected %.3f LSB",
                        item.x,
@@ -175,20 +179,22 @@ module tb_cordic;
   // ==========================================================================
 
   initial begin
-    real radii[5];
+    real radii[9];
     int unsigned seed;
 
     result = new(test_name("freq_cordic"));
     seed = seed_random();
     worst_angle = 0.0;
+    worst_small = 0.0;
     worst_mag = 0.0;
     outputs = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Every 16-bit angle, off the grid, from full scale down to a few LSB
-    radii = '{130000000.0, 1000000.0, 40000.0, 3000.0, 300.0};
+    // Every 16-bit angle, off the grid, from full scale down to a few LSB.
+    // 71680 and 57344 are prompt magnitudes of 35 and 28 in 2^11 units.
+    radii = '{130000000.0, 1000000.0, 71680.0, 57344.0, 40000.0, 3000.0, 300.0, 30.0, 5.0};
     foreach (radii[index]) begin
       for (int step = 0; step < SWEEP_POINTS; step++) begin
         send_polar(radii[index], (real'(step) + 0.37) / ANGLE_SCALE, KIND_ANY, 0);
@@ -208,8 +214,8 @@ module tb_cordic;
     send(134217727, 134217727, KIND_ANY, 0);
     send(134217727, -134217728, KIND_ANY, 0);
     send(0, 0, KIND_ANY, 0);
-    for (int x = -3; x <= 3; x++) begin
-      for (int y = -3; y <= 3; y++) begin
+    for (int x = -SMALL_GRID; x <= SMALL_GRID; x++) begin
+      for (int y = -SMALL_GRID; y <= SMALL_GRID; y++) begin
         send(x, y, KIND_ANY, 0);
       end
     end
@@ -226,9 +232,10 @@ module tb_cordic;
     end
     repeat (64) @(posedge clk);
     result.check(expected.size() == 0, $sformatf("%0d vectors without output", expected.size()));
-    $display("cordic: %0d vectors, seed %0d, worst angle %.3f LSB, worst magnitude %.3f LSB",
-             outputs, seed, worst_angle, worst_mag);
-    result.finish(5 * SWEEP_POINTS);
+    $display(
+        "cordic: %0d vectors, seed %0d, worst angle %.3f LSB (%.3f LSB below magnitude %.0f), worst magnitude %.3f LSB",
+        outputs, seed, worst_angle, worst_small, SMALL_MAG, worst_mag);
+    result.finish($size(radii) * SWEEP_POINTS);
   end
 
   initial begin

@@ -127,6 +127,7 @@ module tb_freq #(
   glj_track_note_t notes                [           $];
   int              restarts_pending     [           $];
 
+  int              disc_exact_checked;
   int              max_disc_latency;
   int              max_fll_latency;
   int              max_interval_latency;
@@ -192,6 +193,7 @@ module tb_freq #(
                        item.segment.disc_high
                        ));
           check_latency("disc", disc.ch, item.push_time, SEG_BUDGET, max_disc_latency);
+          check_disc_exact(disc);
         end
       end
 
@@ -429,6 +431,73 @@ module tb_freq #(
     end
   end
 
+  // ==========================================================================
+  // Discriminator from the 16-bit magnitudes
+  // ==========================================================================
+
+  // The DLL discriminator must follow from the 16-bit magnitudes the CORDIC
+  // gave, rounded to nearest, so it is checked exactly against them
+  typedef struct {
+    int early;
+    int late;
+  } mag_pair_t;
+
+  mag_pair_t measured_mags[longint];
+
+  function automatic longint segment_key(int ch, int gen, int unit);
+    return (longint'(ch) << 24) | (longint'(gen) << 16) | longint'(unit);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.measured_valid) begin
+      mag_pair_t pair;
+      pair.early = int'(u_dut.measured.mag_early);
+      pair.late = int'(u_dut.measured.mag_late);
+      measured_mags[segment_key(
+        int'(u_dut.measured.meta.ch),
+        int'(u_dut.measured.meta.gen),
+        int'(u_dut.measured.meta.seg_unit)
+      )] = pair;
+    end
+  end
+
+  function automatic int disc_from_mags(int early, int late);
+    longint difference;
+    longint sum;
+    longint value;
+    sum = longint'(late) + longint'(early);
+    if (sum == 0) return 0;
+    difference = longint'(late) - longint'(early);
+    value = ((((difference < 0) ? -difference : difference) <<< 16) / sum + 1) >>> 1;
+    if (difference < 0) return -int'(value);
+    return (value > 32767) ? 32767 : int'(value);
+  endfunction
+
+  function automatic void check_disc_exact(glj_disc_t value);
+    longint key;
+    int expected;
+    key = segment_key(int'(value.ch), int'(value.gen), int'(value.seg_unit));
+    if (!measured_mags.exists(key)) begin
+      result.fail($sformatf("disc ch %0d unit %0d without its magnitudes", value.ch, value.seg_unit
+                  ));
+      return;
+    end
+    expected = disc_from_mags(measured_mags[key].early, measured_mags[key].late);
+    disc_exact_checked++;
+    result.check(int'($signed(value.disc)) == expected, $sformatf(
+                 "disc ch %0d unit %0d: %0d from magnitudes E %0d L %0d, expected %0d",
+                 value.ch,
+                 value.seg_unit,
+                 $signed(
+                     value.disc
+                 ),
+                 measured_mags[key].early,
+                 measured_mags[key].late,
+                 expected
+                 ));
+    measured_mags.delete(key);
+  endfunction
+
   // Unwrapped phase, taken from the segment pipeline
   always @(posedge clk) begin
     if (rst_n && u_dut.u_segment.s4_valid_r) begin
@@ -665,6 +734,7 @@ module tb_freq #(
     seg = '0;
     track_note = '0;
     cfg_wr = '0;
+    disc_exact_checked = 0;
     max_disc_latency = 0;
     max_fll_latency = 0;
     max_interval_latency = 0;
@@ -769,6 +839,7 @@ module tb_freq #(
     if (FLL_EN) begin
       result.check(fll_checked > 0, "no FLL entries checked");
     end
+    result.check(disc_exact_checked > 0, "no discriminator checked against its magnitudes");
     if (scenario.reset_mid) begin
       result.check(was_in_reset, "reset in mid-traffic not exercised");
     end
