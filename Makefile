@@ -28,17 +28,21 @@ help:
 	@echo "make test-NAME     one test, for example test-common_fifo"
 	@echo "make elab          Yosys structural checks, every shipped build"
 	@echo "make synth         OpenROAD synthesis and floorplan, every shipped build"
+	@echo "make formal        SymbiYosys proofs of the FIFO, head, jump arbiter and record path"
+	@echo "make xstart        Icarus run of glj_top from unknown state through reset"
 	@echo "make mutants       planted-fault runs of dv/mutants/mutants.tsv"
-	@echo "make ci            lint, test, elab and mutants in that order"
+	@echo "make ci            lint, test, elab, formal, xstart and mutants in that order"
 
 ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
+	$(MAKE) formal
+	$(MAKE) xstart
 	$(MAKE) mutants
 
 clean:
-	rm -rf build/lint build/test build/elab build/synth
+	rm -rf build/lint build/test build/elab build/synth build/formal build/mutants
 
 # ============================================================================
 # Lint
@@ -182,3 +186,9 @@ mutants:
 # ============================================================================
 
 include dv/accuracy/accuracy.mk
+
+# ============================================================================
+# Formal proofs and the X-start run
+# ============================================================================
+
+include formal/formal.mk

@@ -275,7 +275,7 @@ module glj_ctrl_rec
 
   assign m_axis_rec_tvalid = i_rst_n && !fifo_empty;
   assign m_axis_rec_tdata  = fifo_pop_data[REC_W-1:0];
-  assign m_axis_rec_tlast  = fifo_pop_data[REC_W];
+  assign m_axis_rec_tlast  = !fifo_empty && fifo_pop_data[REC_W];
   assign fifo_pop          = m_axis_rec_tvalid && m_axis_rec_tready;
 
   // ==========================================================================
