@@ -1,0 +1,1 @@
+dv/unit/common/glj_tb_pkg.sv
