@@ -67,6 +67,15 @@ for latches, loops, undriven and multiply driven nets) and `make mutants`
 is missing and calls it. Tests listed in `dv/known_failures.txt` are reported
 as known issues and do not fail the run.
 
+`make ci` also runs `make formal` (SymbiYosys proofs of the FIFO, the head,
+the jump arbiter and the record path, doc/formal.rst) and `make xstart` (glj_top
+from unknown state through reset in Icarus).
+
+Software sees the block through the C header `sw/glj_regs.h`
+(doc/software.rst). The `regs` test compiles it and compares every offset,
+field and reset value with the register package and the tables of
+doc/interface.rst.
+
 Longer runs are separate targets: `make uc1`, `make uc1_open`, `make uc2`,
 `make uc4`, `make corners` and `make check_model` (accuracy, doc/results.rst),
 and `make synth` (synthesis and floorplan in the OpenROAD flow for ASAP7).
@@ -105,10 +114,12 @@ are listed in `dv/known_failures.txt`.
   pass the control unit's tests with a model of `glj_acq`, but no committed
   top-level run acquires a channel, so the 95-of-100 and false-alarm figures
   are not measured.
-- At −17 dB the design's DLL settles about 0.003 chip from the reference
-  model's, so `make uc1` finds records up to 119 NCO units from the model
-  against a tolerance of 9, and 9 of 200 trials refer their code phase to a
-  reference index one sample earlier. The cause has not been found.
+- The use-case figures above were measured before the DLL integrator was
+  changed to keep the fraction of its increments. The old integrator floored
+  every increment, which walked the code phase one way at low SNR and made
+  the design's records part from the model's (up to 119 NCO units at −17 dB
+  in `make uc1`, against a tolerance of 9). With the change the top-level
+  tests match the model again, but the use-case runs have not been repeated.
 - `make uc2`: on a two-ray channel at 0.75-chip spacing the design drifts up to
   0.031 chip from the model, against 1/128 chip.
 - `make uc4`: after a 30 dB step the AGC settles to 0.25 dB in 499 µs with
@@ -119,8 +130,6 @@ are listed in `dv/known_failures.txt`.
 - `make corners`: on truncated periods with ±10 ppm code Doppler the DLL lags
   by up to 0.41 chip for tens of milliseconds at the reset gains, and the
   design reads up to 0.015 chip below the model at −10 ppm.
-- `top_period_wrap`: with a period of 3 chips the record frequency moves 335
-  NCO units from the model from the fourth interval on, against 270.
 - `interp_bias_narrow`: the early-late bias reaches 0.004 chip at half-spacing
   4/64. Spacings from 8/64 (the default) stay within 0.0013 chip.
 - Records of one channel waiting in two of the record builder's source queues
@@ -131,7 +140,13 @@ are listed in `dv/known_failures.txt`.
   engine (about 196,000 cells alone) is counted. The pipeline copies of the
   configuration are flops in every unit. `make pnr` has not been run, and
   layout of the full block would have to go unit by unit.
-- Coverage (line, branch and cover points) is not collected yet, and the
-  formal proofs run outside `make ci`.
-- The mutant runs of `dv/mutants/mutants.tsv` are listed with their outcome in
-  `build/mutants/summary.txt`; survivors are listed in `dv/mutants/known.tsv`.
+- Coverage (line, branch and cover points) is not collected yet.
+- Eight of the 30 mutants of `dv/mutants/mutants.tsv` are not killed. Seven
+  were judged equivalent by reading and one (m21) touches a saturation flag
+  that no test can set. None has been proved with eqy. They are listed with
+  their reasons in `dv/mutants/known.tsv` and do not fail `make mutants`.
+- Icarus cannot parse the RTL (named assignment patterns, unpacked array
+  parameters, `inside`), so `make xstart` runs the Yosys netlist of the RTL
+  in Icarus from unknown state.
+- The record order of one channel across record sources is not covered by the
+  formal proof of the record path, only its per-source order.
