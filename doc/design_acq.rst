@@ -242,7 +242,7 @@ which then shifts one cell per clock towards cell 0.
 For 256 clocks after each dump the shadow bank presents cell j and cell j + 1.
 Four two-stage multipliers square the real and imaginary parts of C_j and of
 C_j + C_{j+1}, two cells per clock. The straddle energy of a dwell is scaled
-and rounded down:
+and rounded down::
 
    S_j = floor(19 |C_j + C_{j+1}|^2 / 64)
 

@@ -116,9 +116,9 @@ the sample is at ``i_interp``.
 1.5 Accuracy
 ------------
 
-The phasor error |(cos + j sin) - 2^17 e^{j 2 pi theta}| is below 2 LSB of
+The phasor error \|(cos + j sin) - 2^17 e^{j 2 pi theta}\| is below 2 LSB of
 2^17 for every phase. A derotated component therefore differs from the exact
-value by at most 0.5 + 2 |x| / 2^17 LSB, where |x| is the magnitude of the
+value by at most 0.5 + 2 \|x\| / 2^17 LSB, where \|x\| is the magnitude of the
 input value. The largest error seen in the phase test was 2.27 LSB on
 full-scale input.
 

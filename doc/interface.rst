@@ -305,7 +305,7 @@ Sample u[m] lies at time m/2 in input-sample units.
 
 The value at a real time t (input-sample units) is the cubic Lagrange
 interpolation through the four u samples around it. With p = 2t,
-m_0 = floor(p) and mu = p - m_0, and y_j = u[m_0 + j] for j = -1..2:
+m_0 = floor(p) and mu = p - m_0, and y_j = u[m_0 + j] for j = -1..2::
 
    c_3 = (y_2 - y_-1)/6 + (y_0 - y_1)/2
    c_2 = (y_-1 + y_1)/2 - y_0
@@ -368,8 +368,8 @@ segment. The FLL unit is the segment in pull-in and the interval in track.
 7.1 Phase and magnitude
 -----------------------
 
-For segment j, theta_j is the angle of P_j in turns and |E_j|, |P_j|,
-|L_j| are the magnitudes, expressed in units of 2^11 of the correlation sum
+For segment j, theta_j is the angle of P_j in turns and \|E_j\|, \|P_j\|,
+\|L_j\| are the magnitudes, expressed in units of 2^11 of the correlation sum
 and saturated to 16 bits, rounded to nearest within ±1 LSB. The block
 computes them with a 16-iteration vectoring CORDIC, the angle to within 2 LSB
 of a 16-bit turn. The DLL discriminator below is formed from these 16-bit
@@ -395,7 +395,7 @@ without reset.
 7.3 DLL
 -------
 
-The DLL discriminator of segment j is D_j = (|L_j| - |E_j|) / (|L_j| + |E_j|)
+The DLL discriminator of segment j is D_j = (\|L_j\| - \|E_j\|) / (\|L_j\| + \|E_j\|)
 (zero when both are zero). The DLL keeps an integrator I (samples per chip),
 zero at start. From segment j
 
@@ -446,10 +446,10 @@ the unwrapped phases phi_j (turns), the regression slope is
 F = s · 2^32 / 512. The record's frequency is f_base + C + F, where C is the
 correction in force over the interval, formed as
 ((CH_NCO_FREQ + C) mod 2^32) · 2^8 + F · 2^8 modulo 2^40 with F kept to
-2^-40. The record's mean prompt magnitude is the mean of |P_j| rounded down.
+2^-40. The record's mean prompt magnitude is the mean of \|P_j\| rounded down.
 Times t_j are taken as differences modulo the index wrap.
 
-The coherent timing residual is
+The coherent timing residual is::
 
    rho = DISC_GAIN · 2^-12 · sum_j Re{(L_j - E_j) conj(P_j)} / sum_j |P_j|^2   chips.
 
@@ -466,7 +466,7 @@ within the interval is not reported at its end value.
 7.6 Lock
 --------
 
-A segment is good when |P_j| >= LOCK_THRESHOLD. The lock count starts at
+A segment is good when \|P_j\| >= LOCK_THRESHOLD. The lock count starts at
 zero, increases by one on a good segment up to LOCK_MAX and decreases by one
 on any other segment down to zero. The FLL lock flag is set when the
 magnitude of the last FLL error (the segment error in pull-in, the interval
