@@ -8,7 +8,7 @@
 Gilleleje-PSK build flow
 #############################
 
-The design is checked by four make targets at the top of the repository. Each
+The design is checked by the make targets at the top of the repository. Each
 of them covers both shipped builds, the default build and the build with
 ``ACQ_EN = 0`` and ``FLL_EN = 0``. Every output goes below ``build/``, which
 is not tracked.
@@ -35,6 +35,18 @@ The targets and their pass criteria are listed in the following table.
      - Yosys with ``read_slang``
      - No latch, logic loop, multiply driven net, undriven net, initial
        value or oversized writable array is found in ``glj_top``
+   * - ``make formal``
+     - SymbiYosys (smtbmc, abc pdr)
+     - Every proof of doc/formal.rst is decided and holds, and the Verilator
+       runs of the proof wrappers pass
+   * - ``make xstart``
+     - Yosys netlist of the RTL in Icarus
+     - Every control output is known on every clock after reset, from
+       unknown state, in both builds
+   * - ``make mutants``
+     - Verilator, the tests of dv/mutants/mutants.tsv
+     - Every planted fault is killed by its test, apart from those listed in
+       dv/mutants/known.tsv and at most two waivers
    * - ``make synth``
      - OpenROAD flow, ASAP7
      - Synthesis and floorplan finish for each build
