@@ -97,8 +97,24 @@ Each figure names the make target that measured it.
 | Jump latency, degree 2 and 25 | < 64 cycles | 30 and 53 cycles | `make test-jump` |
 | Segment table write, 32 segments back to back | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Interval finalisation, 32 channels together | ≤ 76,800 clocks | 5,674 clocks | `make test-freq_noise` |
-| Clock at the slow corner, before placement | 2.604 ns, no negative slack | +772 ps worst slack | `make synth` |
-| Cells, default build (before the acquisition engine was wired) | | 647,519 cells, 50 macros | `make synth` |
+| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +91 ps worst slack (in glj_ctrl) | `make synth-default` |
+| Cells, default build | | 828,802 cells, 53 macros | `make synth-default` |
+
+The synthesis of the default build is split by unit below (slow corner,
+after floorplan, data pins only, slack in ps of paths into and out of each
+unit). The ACQ_EN=0 FLL_EN=0 build has not been synthesized in full yet.
+
+| Unit | Cells | Macros | Slack to | Slack from |
+|---|---|---|---|---|
+| glj_acq | 194,007 | 3 | 1,386 | 1,206 |
+| glj_agc | 47,409 | 0 | 1,319 | 1,319 |
+| glj_ctrl | 141,453 | 3 | 91 | 91 |
+| glj_freq | 134,580 | 30 | 1,268 | 1,250 |
+| glj_head | 15,980 | 0 | 1,633 | 1,130 |
+| glj_interp | 158,123 | 12 | 1,215 | 1,215 |
+| glj_jump | 27,445 | 0 | 1,954 | 1,973 |
+| glj_nco | 50,796 | 0 | 1,287 | 1,287 |
+| glj_track | 58,681 | 5 | 1,605 | 1,605 |
 
 The use-case figures are from seed 1. Use case 3 (acquisition) has not been
 measured at the top level.
@@ -135,11 +151,11 @@ are listed in `dv/known_failures.txt`.
 - Records of one channel waiting in two of the record builder's source queues
   can leave out of event order (for example lock lost followed at once by
   STOP), which the specification forbids. No test shows it yet.
-- Size: the default build synthesizes to about 650,000 cells (interpolator
-  220,000, frequency unit 127,000, control 100,000) before the acquisition
-  engine (about 196,000 cells alone) is counted. The pipeline copies of the
-  configuration are flops in every unit. `make pnr` has not been run, and
-  layout of the full block would have to go unit by unit.
+- Size: the default build synthesizes to 828,802 cells. The pipeline and
+  control copies of the configuration are flops in every unit (glj_ctrl alone
+  is 141,453 cells), and the acquisition correlator bank is about 159,000.
+  `make pnr` has not been run, and layout of the full block would have to go
+  unit by unit. glj_ctrl has only 91 ps of slack before placement.
 - Coverage (line, branch and cover points) is not collected yet.
 - Eight of the 30 mutants of `dv/mutants/mutants.tsv` are not killed. Seven
   were judged equivalent by reading and one (m21) touches a saturation flag
