@@ -86,12 +86,12 @@ Each figure names the make target that measured it.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.387 Hz = 1.044 × CRB, 1.001 × model | `make uc1` |
-| Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.433 Hz = 1.069 × CRB, 1.001 × model | `make uc1_open` |
-| Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01256 chip | `make uc2` |
-| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.031 chip (miss) | `make uc2` |
-| Use case 4, settling after 30 dB, L = 128 | 500 µs | 499 µs | `make uc4` |
-| Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | −0.022 to +0.007 dB | `make uc4` |
+| Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.386 Hz = 1.043 × CRB, 1.000 × model, all records within the model's tolerance | `make uc1` |
+| Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 (before the DLL integrator change) | ≤ 1.15 × CRB | 1.433 Hz = 1.069 × CRB, 1.001 × model | `make uc1_open` |
+| Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01216 chip | `make uc2` |
+| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00003 chip | `make uc2` |
+| Use case 4, settling after 30 dB, L = 128 (before the DLL integrator change) | 500 µs | 499 µs | `make uc4` |
+| Use case 4, mean steady error, L = 128 to 1,024 (before the DLL integrator change) | ≤ 0.05 dB | −0.022 to +0.007 dB | `make uc4` |
 | NCO SFDR, 22 frequency words | ≥ 90 dBc | 109.1 dBc worst | `make test-nco_sfdr` |
 | CORDIC angle, 493,272 vectors | ≤ 2 LSB of 16-bit turn | 0.82 LSB | `make test-freq_cordic` |
 | Jump latency, degree 2 and 25 | < 64 cycles | 30 and 53 cycles | `make test-jump` |
@@ -130,14 +130,10 @@ are listed in `dv/known_failures.txt`.
   pass the control unit's tests with a model of `glj_acq`, but no committed
   top-level run acquires a channel, so the 95-of-100 and false-alarm figures
   are not measured.
-- The use-case figures above were measured before the DLL integrator was
-  changed to keep the fraction of its increments. The old integrator floored
-  every increment, which walked the code phase one way at low SNR and made
-  the design's records part from the model's (up to 119 NCO units at −17 dB
-  in `make uc1`, against a tolerance of 9). With the change the top-level
-  tests match the model again, but the use-case runs have not been repeated.
-- `make uc2`: on a two-ray channel at 0.75-chip spacing the design drifts up to
-  0.031 chip from the model, against 1/128 chip.
+- `make uc1_open`, `make uc4` and `make corners` were last run before the
+  DLL integrator was changed to keep the fraction of its increments (the old
+  integrator floored every increment and walked the code phase one way at low
+  SNR). `make uc1` and `make uc2` were repeated after the change.
 - `make uc4`: after a 30 dB step the AGC settles to 0.25 dB in 499 µs with
   128-sample blocks but takes 657, 891 and 1,957 µs with 256, 512 and
   1,024-sample blocks. The gain word applies 256 samples after its block, so a
