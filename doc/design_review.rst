@@ -98,7 +98,7 @@ The table below lists the faults of the first review.
      - Serious
      - Three evaluations per chip at a programmable half-spacing (default
        1/8 chip) and a coherent residual in the record.
-     - ``interp_bias``; ``make uc2`` (0.01256 chip RMS)
+     - ``interp_bias``; ``make uc2`` (0.01216 chip RMS)
    * - 1.10
      - Acquisition detection probability about 0.88 to 0.92 with straddle,
        quantisation and carrier losses.
