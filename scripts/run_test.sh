@@ -45,6 +45,10 @@ if ! verilator "${verilator_args[@]}" --top-module "$top" --Mdir "$dir/obj" -o s
   exit 0
 fi
 
+# Objects and generated C++ are dropped once the binary exists, to keep a
+# full run within a few gigabytes of disk
+find "$dir/obj" -type f ! -name sim -delete
+
 # ============================================================================
 # Run
 # ============================================================================
