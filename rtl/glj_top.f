@@ -1,6 +1,7 @@
 rtl/pkg/glj_pkg.sv
 rtl/pkg/glj_reg_pkg.sv
 rtl/common/glj_ram_1r1w.sv
+rtl/common/glj_ram_hold.sv
 rtl/common/glj_ram_1p.sv
 rtl/common/glj_fifo.sv
 rtl/common/glj_mult.sv

@@ -82,28 +82,15 @@ module glj_ram_1p #(
         .rd_out (rd_data_padded)
     );
 
-    if (RAM2K_WIDTH > WIDTH) begin : g_pad
-      logic unused_pad;
-      assign unused_pad = ^rd_data_padded[RAM2K_WIDTH-1:WIDTH];
-    end
-
-    // ========================================================================
-    // Read hold
-    // ========================================================================
-
-    // The macro also drives rd_out on a write and when idle, so the last
-    // read word is kept here to hold o_rd_data.
-    logic             rd_valid_r;
-    logic [WIDTH-1:0] rd_hold_r;
-
-    always_ff @(posedge i_clk) begin
-      rd_valid_r <= rd_en;
-      if (rd_valid_r) begin
-        rd_hold_r <= rd_data_padded[WIDTH-1:0];
-      end
-    end
-
-    assign o_rd_data = rd_valid_r ? rd_data_padded[WIDTH-1:0] : rd_hold_r;
+    glj_ram_hold #(
+        .WIDTH       (WIDTH),
+        .PADDED_WIDTH(RAM2K_WIDTH)
+    ) u_hold (
+        .i_clk    (i_clk),
+        .i_rd_en  (rd_en),
+        .i_rd_data(rd_data_padded),
+        .o_rd_data(o_rd_data)
+    );
 
   end else begin : g_unmapped
     $error("glj_ram_1p: no macro for DEPTH %0d WIDTH %0d", DEPTH, WIDTH);

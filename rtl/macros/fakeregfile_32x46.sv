@@ -15,24 +15,19 @@ module fakeregfile_32x46 (
     input  logic        wclk
 );
 
-  localparam int DEPTH = 32;
-  localparam int WIDTH = 46;
-
-  logic [WIDTH-1:0] mem[DEPTH];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // The library promises no hold, so an idle read port gives unknown data.
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end else begin
-      rdata_out <= 'x;
-    end
-  end
+  glj_regfile_model #(
+      .DEPTH(32),
+      .WIDTH(46)
+  ) u_model (
+      .rdata_out(rdata_out),
+      .raddr_in (raddr_in),
+      .ren_in   (ren_in),
+      .wdata_in (wdata_in),
+      .waddr_in (waddr_in),
+      .wen_in   (wen_in),
+      .wmask_in (wmask_in),
+      .rclk     (rclk),
+      .wclk     (wclk)
+  );
 
 endmodule
