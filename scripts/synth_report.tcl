@@ -112,6 +112,34 @@ foreach unit [lsort [array names cell_count]] {
     [worst_slack -to $unit_cells] [worst_slack -from $unit_cells]]
 }
 
+# ============================================================================
+# Worst path into each unit
+# ============================================================================
+
+puts $channel ""
+puts $channel [format "%-24s %9s  %s" Unit "Slack" "Start point -> end point"]
+foreach unit [lsort [array names cell_count]] {
+  if { $unit eq $top_level } {
+    continue
+  }
+  set unit_cells [get_cells -quiet "$unit.*"]
+  if { [llength $unit_cells] == 0 } {
+    set unit_cells [get_cells -quiet "$unit/*"]
+  }
+  if { [llength $unit_cells] == 0 } {
+    continue
+  }
+  set path_ends [find_timing_paths -to $unit_cells -path_delay max -group_path_count 1]
+  if { [llength $path_ends] == 0 } {
+    continue
+  }
+  set path_end [lindex $path_ends 0]
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  puts $channel [format "%-24s %9.0f  %s -> %s" $unit \
+    [sta::time_sta_ui [$path_end slack]] $start $end]
+}
+
 set worst [sta::worst_slack_cmd max]
 puts $channel ""
 puts $channel [format "Total cells %d, macros %d, worst slack %.0f ps" \
