@@ -193,6 +193,22 @@ package glj_channelizer_pkg;
     // Setup
     // --------------------------------------------------------------------------
 
+    // The simulator scrambles longer queues in sort() with a key, so the
+    // steps are put in index order by insertion, which also keeps ties in order.
+    static function void sort_level_steps(ref glj_level_step_t steps[$]);
+      for (int next = 1; next < steps.size(); next++) begin
+        glj_level_step_t item;
+        int place;
+        item  = steps[next];
+        place = next;
+        while (place > 0 && steps[place-1].index > item.index) begin
+          steps[place] = steps[place-1];
+          place--;
+        end
+        steps[place] = item;
+      end
+    endfunction
+
     // Replace the channel's signal. Indices, gain and counts carry on.
     function void configure(glj_channel_config new_settings);
       real total_power;
@@ -201,7 +217,7 @@ package glj_channelizer_pkg;
       real first_ray_power;
 
       settings = new_settings.copy();
-      settings.level_steps.sort(step) with (step.index);
+      sort_level_steps(settings.level_steps);
       code = new(
           settings.degree,
           settings.poly_i,
