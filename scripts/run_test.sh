@@ -38,22 +38,55 @@ rm -f "$dir/result"
 # Build
 # ============================================================================
 
-if ! verilator "${verilator_args[@]}" --top-module "$top" --Mdir "$dir/obj" -o sim \
-  >"$dir/build.log" 2>&1; then
+# Tests with the same top and options share one simulator under
+# .builds/. It is rebuilt when the options differ or any file named in
+# Verilator's dependency list is newer than the binary. A lock makes the
+# other tests of the group wait for the build in progress.
+key=$({ echo "$top"; printf '%s\n' "${verilator_args[@]}"; } | sha1sum | cut -c1-16)
+shared=$(dirname "$dir")/.builds/$key
+mkdir -p "$shared"
+
+build_is_current() {
+  local sim=$shared/obj/sim
+  local deps
+  [[ -x $sim && -f $shared/build.ok ]] || return 1
+  deps=$(ls "$shared"/obj/*__ver.d 2>/dev/null | head -n 1)
+  [[ -n $deps ]] || return 1
+  while read -r dep; do
+    [[ -z $dep || $dep == *: ]] && continue
+    [[ -e $dep && ! $dep -nt $sim ]] || return 1
+  done < <(sed -e 's/^.*: //' -e 's/\\$//' "$deps" | tr ' ' '\n')
+  return 0
+}
+
+exec 9>"$shared/lock"
+flock 9
+if ! build_is_current; then
+  rm -rf "$shared/obj" "$shared/build.ok"
+  if verilator "${verilator_args[@]}" --top-module "$top" --Mdir "$shared/obj" -o sim \
+    >"$shared/build.log" 2>&1; then
+    # Objects and generated C++ are dropped once the binary exists, to keep
+    # a full run within a few gigabytes of disk
+    find "$shared/obj" -type f ! -name sim ! -name '*__ver.d' -delete
+    touch "$shared/build.ok"
+  fi
+fi
+flock -u 9
+exec 9>&-
+
+cp -p "$shared/build.log" "$dir/build.log"
+if [[ ! -f $shared/build.ok ]]; then
   reason=$(grep -m1 -E '^%Error' "$dir/build.log" || true)
   echo "FAIL $name: build failed: ${reason:-see $dir/build.log}" | tee "$dir/result"
   exit 0
 fi
-
-# Objects and generated C++ are dropped once the binary exists, to keep a
-# full run within a few gigabytes of disk
-find "$dir/obj" -type f ! -name sim -delete
+sim=$shared/obj/sim
 
 # ============================================================================
 # Run
 # ============================================================================
 
-timeout "$timeout_s" "$dir/obj/sim" +seed="$seed" +testname="$name" \
+timeout "$timeout_s" "$sim" +seed="$seed" +testname="$name" \
   +verilator+rand+reset+2 +verilator+seed+"$seed" "${plusargs[@]}" \
   >"$dir/run.log" 2>&1
 status=$?
