@@ -92,7 +92,7 @@ The control block is split into five modules, listed below.
      - Acquisition queue, search commands, result decode, attempt counts and
        handoff arithmetic (only with ``ACQ_EN = 1``)
    * - ``glj_ctrl_rec``
-     - Per-source record queues, round-robin arbiter, generation and fit
+     - Per-source record queues, arrival order queue, generation and fit
        checks, record FIFO
 
 The control copy is held as one register per channel, not as one array, so
@@ -230,11 +230,13 @@ that expects them. An acquisition result must also belong to the command
 that was sent for the channel. Everything else is dropped silently.
 
 A channel that enters lost while AUTO_REACQUIRE is set is marked for
-re-acquisition. The configuration of the lowest marked channel is checked
-into a register, and on the next clock the channel is started as by
-START_ACQ. Neither clock may carry an APB write, so the configuration that
-was checked is the one the start loads. A channel whose configuration is no
-longer valid is unmarked and stays lost. A command to the channel also
+re-acquisition. The configuration of the lowest marked channel is checked into
+a register, and on the next clock the channel is started as by START_ACQ.
+Neither clock may carry an APB write, so the configuration that was checked is
+the one the start loads. The check is not taken on the setup clock of a write
+either, so the start clock can never be the access clock of a write and the
+start channel is selected from flops alone. A channel whose configuration is
+no longer valid is unmarked and stays lost. A command to the channel also
 unmarks it.
 
 Stops to the head leave through a per-channel pending mask, lowest channel
@@ -248,8 +250,10 @@ An accepted START_AT or START_ACQ, and a re-acquisition, place the channel
 in the start queue, which holds each channel at most once and serves starts
 in order. A STOP leaves the entry in place and marks it void, and a later
 start of the channel reuses it, so the queue cannot overflow. A handoff from
-``glj_ctrl_acq`` goes ahead of the queue. The loader serves one channel at a
-time. For START_AT:
+``glj_ctrl_acq`` goes ahead of the queue. The queue waits while a handoff is
+on offer, also on the clock on which the handoff of a stopped channel is
+withdrawn, so the configuration select does not depend on the liveness
+check. The loader serves one channel at a time. For START_AT:
 
 1. The request to ``glj_jump`` is built from the control copy, with the first
    chip c_1 = CH_START_CHIP + (CH_START_FRAC != 0), and zero when that equals
@@ -347,8 +351,16 @@ assertion checks it.
 
 Records come from five sources, each with its own queue: start events, lock
 decisions, STOP commands (16 entries each), interval results (4 entries) and
-acquisition results (2 entries). A round-robin arbiter takes one record at a
-time into a candidate register. The candidate is then checked:
+acquisition results (2 entries). On every clock on which any queue takes a
+record, an order queue takes the set of sources that did. It is a shift
+register of 54 entries, so its head is read from flops. The records are served
+in the order of these entries, one at a time into a candidate register, and
+the records of one entry lowest source first. Every entry holds at least one
+queued record, so the order queue never fills before the source queues. The
+records of one entry belong to different channels, with one exception. A lock
+loss and an interval result of the same channel can arrive together, and then
+the lock-lost event is served first and the interval record fails the
+generation check, as the interface requires. The candidate is then checked:
 
 * A record whose generation differs from the channel's current generation is
   dropped without counting, unless it is a start-refused, lock-lost or
@@ -359,11 +371,12 @@ time into a candidate register. The candidate is then checked:
 * Otherwise its one, two or three words are pushed on consecutive clocks,
   TLAST on the last.
 
-The generation check is what keeps the records of a channel in event order
-across the queues. A record of a run that has ended can only leave before the
-event that ended it, never after. A source queue that is full when a record
-arrives counts the record as dropped. REC_DROPPED saturates, and every drop
-raises the record-dropped cause.
+Each channel's records therefore leave in the order of its events, whatever
+queues they waited in. A record of a run that has ended is still dropped by
+the generation check, so nothing of that run follows the event that ended it.
+A source queue that is full when a record arrives counts the record as
+dropped. REC_DROPPED saturates, and every drop raises the record-dropped
+cause.
 
 The event record index is the armed start index for started and refused
 events (S_A for the start of an acquisition), the last sample index of the
@@ -442,8 +455,19 @@ written from the interface and run with assertions on.
    * - ``ctrl_acq0``
      - The same test in the build without acquisition, where START_ACQ is
        refused and the acquisition phases are left out.
+   * - ``ctrl_rec``
+     - ``glj_ctrl_rec`` alone with 4 channels. 40 trials of random records
+       from all five sources, at most one per channel and clock, with random
+       output stalls. Every record carries a serial number. Each channel's
+       records must leave in the order offered and with the fields of the
+       interface, and no record of a run may follow the record that ended
+       it. Trials without run ends must account for every record as sent or
+       counted as dropped. A directed case sends a lock loss and the STOP of
+       the same channel two clocks later behind a backlog of other
+       channels' records.
 
 The head test covers arms for the next sample and starts out of acquire as
-well. The four tests pass with ``make test-head test-ctrl test-ctrl_32
-test-ctrl_acq0``, and ``glj_top`` passes the lint and elaboration checks in
-both shipped builds. No top-level test runs an acquisition yet.
+well. The five tests pass with ``make test-head test-ctrl test-ctrl_32
+test-ctrl_acq0 test-ctrl_rec``, and ``glj_top`` passes the lint and
+elaboration checks in both shipped builds. No top-level test runs an
+acquisition yet.

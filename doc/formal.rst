@@ -92,13 +92,18 @@ tasks are listed in the following table.
      - Engine latency up to 4 clocks
      - ``abc pdr``
    * - ``formal/ctrl_rec/ctrl_rec.sby``
-     - ``prove_framing``, ``prove_order``, ``prove_hold``
+     - ``prove_framing``, ``prove_order``, ``prove_channel_order``,
+       ``prove_hold``
      - 2 channels, queues of 2, record FIFO of 4
      - ``abc pdr``
    * - 
      - ``prove_entry``
      - 2 channels, queues of 2, record FIFO of 4
      - k-induction, depth 8
+   * - 
+     - ``prove_grant``
+     - 2 channels, queues of 1, order queue of 5
+     - k-induction, depth 2
 
 2.3 Simulation of the wrappers
 ------------------------------
@@ -227,10 +232,12 @@ exact.
 The record path is proven with 2 channels, source queues of 2 records and a
 record FIFO of 4 words. Records enter with free channel, generation, event
 code and run-end flag, and all other fields zero. The wrapper may mark one
-offered record of any source with a first mark, and a later record of the
-same source with a second mark. The mark is written into every word of the
-record. A parser follows the output stream and finds the record boundaries
-from the type and TLAST. The properties are listed below.
+offered record of any source with a first mark, and a record offered on a
+later clock with a second mark. The second record comes from the same source,
+or in the task ``prove_channel_order`` from any source with the channel of
+the first. The mark is written into every word of the record. A parser
+follows the output stream and finds the record boundaries from the type and
+TLAST. The properties are listed below.
 
 .. list-table:: Record path properties
    :header-rows: 1
@@ -248,6 +255,9 @@ from the type and TLAST. The properties are listed below.
      - A record is sent at most once
    * - ``a_source_order``
      - A source's earlier record is never sent after its later record
+   * - ``a_channel_order``
+     - A channel's earlier record is never sent after its later record, from
+       whichever sources the two come
    * - ``a_stale_dropped``
      - A record whose generation differed from the channel's live generation
        on every clock since it was offered is never sent, unless it ends a run
@@ -257,15 +267,31 @@ from the type and TLAST. The properties are listed below.
        records held in the queues, the candidate and the pending drop count
    * - ``a_word_held``
      - A presented word and its TLAST are held until taken
+   * - ``a_grant_order``
+     - A record offered on a later clock is never granted into the candidate
+       register while an earlier record of the same channel waits
 
 The balance is read from internal signals and proven by k-induction (base
-depth 8) with invariants on the candidate and the round-robin pointer. With
-the FIFO proof it gives the balance at the port: every record is sent whole,
-or dropped whole and counted, or dropped for its generation. The same balance
-stated at the port, with a drain check after 32 quiet clocks, is part of the
-Verilator run only, because ``abc pdr`` does not decide it in 10 minutes.
-Records of one channel from different sources are ordered by the timing of
-the sources and not by the record path, and are not proven.
+depth 8) with invariants on the candidate and the queue counts. It holds
+whatever the order queue contains, because a grant is given only to a source
+whose queue holds a record. With the FIFO proof it gives the balance at the
+port: every record is sent whole, or dropped whole and counted, or dropped for
+its generation. The same balance stated at the port, with a drain check after
+32 quiet clocks, is part of the Verilator run only, because ``abc pdr`` does
+not decide it in 10 minutes.
+
+The grant order is proven in the task ``prove_grant`` by k-induction (base
+depth 2) on positions alone, with source queues of 1 record, because the
+solver does not decide queues of 2 within 20 minutes. The wrapper follows each
+marked record by the number of records ahead of it in its source queue and the
+number of order queue entries ahead of its entry. The invariants state that
+the first number equals the marks of its source in the entries ahead, less the
+one already served. The order queue is a packed register, so the properties
+can read it. With the FIFO proof for the source queues, and the single
+candidate and record FIFO after the grant, this gives the channel order at the
+port, which ``prove_channel_order`` also states there directly. The Verilator
+run drives a second wrapper with the channel marks from the same inputs and
+fails when too few marked pairs from two sources are sent.
 
 7. X-start run
 ==============

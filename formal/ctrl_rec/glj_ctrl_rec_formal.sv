@@ -17,6 +17,8 @@ module glj_ctrl_rec_formal
     parameter bit CHECK_BALANCE = 1'b1,
     parameter bit CHECK_ENTRY = 1'b1,
     parameter bit CHECK_HOLD = 1'b1,
+    parameter bit CHECK_GRANT = 1'b1,
+    parameter bit ORDER_ACROSS = 1'b0,
     localparam int SOURCE_W = $clog2(RECORD_SOURCES),
     localparam int EVENT_CODE_W = $bits(glj_event_e)
 ) (
@@ -57,6 +59,9 @@ module glj_ctrl_rec_formal
   localparam int BALANCE_W = $clog2(CAPACITY + 1) + 1;
   localparam int ENTRY_CAPACITY = RECORD_SOURCES * QUEUE_DEPTH + 1 + MAX_DROPS_PER_CLOCK;
   localparam int QUIET_W = $clog2(DRAIN_CLOCKS + 1);
+  localparam int ORDER_DEPTH = RECORD_SOURCES * QUEUE_DEPTH;
+  localparam int ENTRY_W = $clog2(ORDER_DEPTH + 1);
+  localparam int AHEAD_W = $clog2(QUEUE_DEPTH + 1);
 
   // ==========================================================================
   // Records into the unit
@@ -191,13 +196,16 @@ module glj_ctrl_rec_formal
   // Marked records
   // ==========================================================================
 
-  // The first mark goes on one record of any source and the second on a
-  // later record of the same source.
+  // The first mark goes on one record of any source. The second goes on a
+  // later record of the same source, or with ORDER_ACROSS on a later record
+  // of the same channel from any source.
   logic                first_chosen_r;
   logic                second_chosen_r;
+  logic [SOURCE_W-1:0] second_source_r;
   logic [SOURCE_W-1:0] first_source_r;
   logic                pick_first;
   logic                pick_second;
+  logic [SOURCE_W-1:0] second_source;
   logic [SELECT_W-1:0] first_select_r;
   logic [   GEN_W-1:0] first_gen_r;
   logic                first_ends_run_r;
@@ -208,14 +216,16 @@ module glj_ctrl_rec_formal
 
   assign pick_first = checking && i_pick_first && !first_chosen_r &&
       (int'(i_pick_source) < RECORD_SOURCES) && i_valid[i_pick_source];
+  assign second_source = ORDER_ACROSS ? i_pick_source : first_source_r;
   assign pick_second = checking && i_pick_second && first_chosen_r && !second_chosen_r &&
-      i_valid[first_source_r];
+      (int'(second_source) < RECORD_SOURCES) && i_valid[second_source] &&
+      (!ORDER_ACROSS || (i_ch[second_source][SELECT_W-1:0] == first_select_r));
 
   always_comb begin
     for (int source = 0; source < RECORD_SOURCES; source++) begin
       mark[source] = '0;
       mark[source][MARK_FIRST] = pick_first && (i_pick_source == SOURCE_W'(source));
-      mark[source][MARK_SECOND] = pick_second && (first_source_r == SOURCE_W'(source));
+      mark[source][MARK_SECOND] = pick_second && (second_source == SOURCE_W'(source));
     end
   end
 
@@ -253,6 +263,9 @@ module glj_ctrl_rec_formal
       first_stale_r    <= (i_live_gen[i_ch[i_pick_source][SELECT_W-1:0]] != i_gen[i_pick_source]);
     end else begin
       first_stale_r <= first_stale_r && (i_live_gen[first_select_r] != first_gen_r);
+    end
+    if (pick_second) begin
+      second_source_r <= second_source;
     end
   end
 
@@ -395,7 +408,8 @@ module glj_ctrl_rec_formal
   end
 
   if (CHECK_ORDER) begin : g_order
-    // A record leaves at most once, and a source's records leave in order.
+    // A record leaves at most once, and a source's records, or with
+    // ORDER_ACROSS a channel's records, leave in order.
     a_first_once :
     assert property (@(posedge i_clk)
         !checking || !(word_fire && first_word && word_mark[MARK_FIRST] && first_seen_r));
@@ -404,9 +418,15 @@ module glj_ctrl_rec_formal
     assert property (@(posedge i_clk)
         !checking || !(word_fire && first_word && word_mark[MARK_SECOND] && second_seen_r));
 
-    a_source_order :
-    assert property (@(posedge i_clk)
-        !checking || !(word_fire && first_word && word_mark[MARK_FIRST] && second_seen_r));
+    if (ORDER_ACROSS) begin : g_channel
+      a_channel_order :
+      assert property (@(posedge i_clk)
+          !checking || !(word_fire && first_word && word_mark[MARK_FIRST] && second_seen_r));
+    end else begin : g_source
+      a_source_order :
+      assert property (@(posedge i_clk)
+          !checking || !(word_fire && first_word && word_mark[MARK_FIRST] && second_seen_r));
+    end
   end
 
   // Every record is sent or counted as dropped, and nothing is counted
@@ -466,9 +486,6 @@ module glj_ctrl_rec_formal
         !checking || !u_dut.cand_valid_r ||
         ((u_dut.cand_words_r != '0) && (u_dut.word_index_r < u_dut.cand_words_r)));
 
-    a_pointer_range :
-    assert property (@(posedge i_clk) !checking || (int'(u_dut.rr_r) < RECORD_SOURCES));
-
     a_queue_counts :
     assert property (@(posedge i_clk)
         !checking || ((int'(u_dut.event_count[0]) <= QUEUE_DEPTH) &&
@@ -494,6 +511,153 @@ module glj_ctrl_rec_formal
                                     (m_axis_rec_tlast == stalled_last_r)));
   end
 
+  // ==========================================================================
+  // Grant order
+  // ==========================================================================
+
+  // The two marked records are followed from their source queues to their
+  // grant by position alone: the records ahead of each in its own queue and
+  // the order queue entries ahead of its entry. Record data is not read, so
+  // the source queues count as FIFOs by the FIFO proof, and the candidate
+  // and record FIFO pass records on in grant order.
+  logic [RECORD_SOURCES-1:0]                     grant_push;
+  logic [RECORD_SOURCES-1:0]                     grant_pop;
+  logic [RECORD_SOURCES-1:0][       AHEAD_W-1:0] queue_level;
+  logic [       ENTRY_W-1:0]                     order_level;
+  logic [       ENTRY_W-1:0]                     order_tail;
+  logic                                          order_pop;
+  logic [   ORDER_DEPTH-1:0][RECORD_SOURCES-1:0] order_entries;
+  logic [RECORD_SOURCES-1:0]                     served;
+  logic [        MARK_W-1:0]                     track_live_r;
+  logic [        MARK_W-1:0]                     track_pick;
+  logic [        MARK_W-1:0]                     track_granted;
+  logic [        MARK_W-1:0][      SOURCE_W-1:0] track_source_r;
+  logic [        MARK_W-1:0][       AHEAD_W-1:0] track_ahead_r;
+  logic [        MARK_W-1:0][       ENTRY_W-1:0] track_entry_r;
+  logic [        MARK_W-1:0][         ENTRY_W:0] track_before;
+  logic [RECORD_SOURCES-1:0][         ENTRY_W:0] source_pending;
+
+  assign grant_push = u_dut.queue_push;
+  assign grant_pop = u_dut.queue_pop;
+  assign queue_level[0] = AHEAD_W'(u_dut.event_count[0]);
+  assign queue_level[1] = AHEAD_W'(u_dut.event_count[1]);
+  assign queue_level[2] = AHEAD_W'(u_dut.event_count[2]);
+  assign queue_level[SOURCE_TRACK] = AHEAD_W'(u_dut.track_count);
+  assign queue_level[SOURCE_ACQ] = AHEAD_W'(u_dut.acq_count);
+  assign order_level = ENTRY_W'(u_dut.order_count_r);
+  assign order_tail = ENTRY_W'(u_dut.order_tail);
+  assign order_pop = u_dut.order_pop;
+  assign order_entries = u_dut.order_r;
+  assign served = u_dut.served_r;
+  assign track_pick[MARK_FIRST] = pick_first;
+  assign track_pick[MARK_SECOND] = pick_second;
+
+  always_comb begin
+    for (int mark_index = 0; mark_index < MARK_W; mark_index++) begin
+      track_granted[mark_index] = track_live_r[mark_index] &&
+          grant_pop[track_source_r[mark_index]] && (track_ahead_r[mark_index] == '0);
+      track_before[mark_index] = '0;
+      for (int entry = 0; entry < ORDER_DEPTH; entry++) begin
+        if (entry < int'(track_entry_r[mark_index])) begin
+          track_before[mark_index] += (ENTRY_W + 1)'(order_entries[entry][track_source_r[mark_index]]);
+        end
+      end
+      if (track_entry_r[mark_index] != '0) begin
+        track_before[mark_index] -= (ENTRY_W + 1)'(served[track_source_r[mark_index]]);
+      end
+    end
+    for (int source = 0; source < RECORD_SOURCES; source++) begin
+      source_pending[source] = '0;
+      for (int entry = 0; entry < ORDER_DEPTH; entry++) begin
+        if (entry < int'(order_level)) begin
+          source_pending[source] += (ENTRY_W + 1)'(order_entries[entry][source]);
+        end
+      end
+      source_pending[source] -= (ENTRY_W + 1)'(served[source]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_live_r <= '0;
+    end else begin
+      for (int mark_index = 0; mark_index < MARK_W; mark_index++) begin
+        if (track_pick[mark_index]) begin
+          track_live_r[mark_index] <= grant_push[mark_index == MARK_FIRST ? i_pick_source : second_source];
+        end else if (track_granted[mark_index]) begin
+          track_live_r[mark_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int mark_index = 0; mark_index < MARK_W; mark_index++) begin
+      if (track_pick[mark_index]) begin
+        track_source_r[mark_index] <= (mark_index == MARK_FIRST) ? i_pick_source : second_source;
+        track_ahead_r[mark_index] <= queue_level[(mark_index == MARK_FIRST) ? i_pick_source :
+            second_source] - AHEAD_W'(grant_pop[(mark_index == MARK_FIRST) ? i_pick_source :
+            second_source]);
+        track_entry_r[mark_index] <= order_tail;
+      end else begin
+        if (grant_pop[track_source_r[mark_index]] && (track_ahead_r[mark_index] != '0)) begin
+          track_ahead_r[mark_index] <= track_ahead_r[mark_index] - 1'b1;
+        end
+        if (order_pop && (track_entry_r[mark_index] != '0)) begin
+          track_entry_r[mark_index] <= track_entry_r[mark_index] - 1'b1;
+        end
+      end
+    end
+  end
+
+  if (CHECK_GRANT) begin : g_grant
+    // The second record is never granted while the first waits.
+    a_grant_order :
+    assert property (@(posedge i_clk)
+        !checking || !(track_granted[MARK_SECOND] && track_live_r[MARK_FIRST]));
+
+    // Invariants that make the grant order inductive
+    for (genvar source = 0; source < RECORD_SOURCES; source++) begin : g_source_count
+      a_queue_level :
+      assert property (@(posedge i_clk)
+          !checking || ((int'(queue_level[source]) <= QUEUE_DEPTH) &&
+                        (int'(source_pending[source]) == int'(queue_level[source]))));
+    end
+
+    for (genvar entry = 0; entry < ORDER_DEPTH; entry++) begin : g_entry_used
+      a_entry_used :
+      assert property (@(posedge i_clk)
+          !checking || ((entry < int'(order_level)) == (order_entries[entry] != '0)));
+    end
+
+    a_order_level :
+    assert property (@(posedge i_clk) !checking || (int'(order_level) <= ORDER_DEPTH));
+
+    a_served_in_head :
+    assert property (@(posedge i_clk)
+        !checking || (((served & ~order_entries[0]) == '0) && (served != order_entries[0] ||
+                                                                 served == '0)));
+
+    for (genvar mark_index = 0; mark_index < MARK_W; mark_index++) begin : g_tracked
+      a_tracked_position :
+      assert property (@(posedge i_clk)
+          !checking || !track_live_r[mark_index] ||
+          ((int'(track_source_r[mark_index]) < RECORD_SOURCES) &&
+           (track_entry_r[mark_index] < order_level) &&
+           order_entries[track_entry_r[mark_index]][track_source_r[mark_index]] &&
+           (int'(track_before[mark_index]) == int'(track_ahead_r[mark_index])) &&
+           ((track_entry_r[mark_index] != '0) || !served[track_source_r[mark_index]])));
+    end
+
+    a_tracked_in_order :
+    assert property (@(posedge i_clk)
+        !checking || !(track_live_r[MARK_FIRST] && track_live_r[MARK_SECOND]) ||
+        (track_entry_r[MARK_FIRST] < track_entry_r[MARK_SECOND]));
+
+    a_second_after_first :
+    assert property (@(posedge i_clk) !checking || !track_live_r[MARK_SECOND] || first_chosen_r);
+  end
+
   // Reachability
   c_marked_in_order :
   cover property (@(posedge i_clk)
@@ -504,6 +668,13 @@ module glj_ctrl_rec_formal
 
   c_counted_drop :
   cover property (@(posedge i_clk) checking && (dropped != '0) && (balance_r != '0));
+
+  if (ORDER_ACROSS) begin : g_across_cover
+    c_channel_in_order :
+    cover property (@(posedge i_clk)
+        checking && word_fire && first_word && word_mark[MARK_SECOND] && first_seen_r &&
+        (second_source_r != first_source_r));
+  end
 
 `ifndef FORMAL
   // Temporal forms for simulation

@@ -24,6 +24,7 @@ module tb_ctrl_rec_formal #(
   localparam int MIN_RECORDS = TRIALS * 20;
   localparam int MIN_DROPS = TRIALS;
   localparam int MIN_MARKED = TRIALS / 4;
+  localparam int MIN_ACROSS = TRIALS / 20;
 
   logic                                        clk;
   logic                                        rst_n;
@@ -40,6 +41,11 @@ module tb_ctrl_rec_formal #(
   logic                                        rec_valid;
   logic [         REC_W-1:0]                   rec_data;
   logic                                        rec_last;
+  logic                                        across_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [         REC_W-1:0]                   across_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                        across_last;
 
   glj_ctrl_rec_formal #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -61,6 +67,30 @@ module tb_ctrl_rec_formal #(
       .m_axis_rec_tvalid(rec_valid),
       .m_axis_rec_tdata (rec_data),
       .m_axis_rec_tlast (rec_last)
+  );
+
+  // Same stimulus, second mark on a later record of the first one's channel
+  glj_ctrl_rec_formal #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .LIVE_ONLY   (LIVE_ONLY),
+      .DRAIN_CLOCKS(DRAIN_CLOCKS),
+      .ORDER_ACROSS(1'b1)
+  ) u_across (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_valid          (valid),
+      .i_ch             (ch),
+      .i_gen            (gen),
+      .i_event_code     (event_code),
+      .i_acq_ends_run   (acq_ends_run),
+      .i_live_gen       (live_gen),
+      .i_pick_first     (pick_first),
+      .i_pick_second    (pick_second),
+      .i_pick_source    (pick_source),
+      .m_axis_rec_tready(rec_ready),
+      .m_axis_rec_tvalid(across_valid),
+      .m_axis_rec_tdata (across_data),
+      .m_axis_rec_tlast (across_last)
   );
 
   initial begin
@@ -96,6 +126,7 @@ module tb_ctrl_rec_formal #(
   int unsigned drops_seen = 0;
   int unsigned marked_seen = 0;
   int unsigned drained_seen = 0;
+  int unsigned across_seen = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -107,6 +138,10 @@ module tb_ctrl_rec_formal #(
       end
       if (u_wrapper.word_fire && u_wrapper.first_word && (u_wrapper.word_mark != '0)) begin
         marked_seen <= marked_seen + 1;
+      end
+      if (u_across.word_fire && u_across.first_word && u_across.word_mark[1] &&
+          u_across.first_seen_r && (u_across.second_source_r != u_across.first_source_r)) begin
+        across_seen <= across_seen + 1;
       end
       if (u_wrapper.quiet_r == $bits(u_wrapper.quiet_r)'(DRAIN_CLOCKS)) begin
         drained_seen <= drained_seen + 1;
@@ -178,7 +213,8 @@ module tb_ctrl_rec_formal #(
         @(negedge clk);
         drive_offers(1'b0);
         rec_ready = ($urandom_range(99) < trial.ready_percent);
-        result.check(1'b1, "");
+        result.check((across_valid == rec_valid) && (across_last == rec_last),
+                     "the two wrappers' record streams differ");
       end
 
       // Quiet tail with the output always ready, so the block drains.
@@ -193,6 +229,8 @@ module tb_ctrl_rec_formal #(
     result.check(records_seen >= MIN_RECORDS, $sformatf("only %0d records sent", records_seen));
     result.check(drops_seen >= MIN_DROPS, $sformatf("only %0d clocks with drops", drops_seen));
     result.check(marked_seen >= MIN_MARKED, $sformatf("only %0d marked records", marked_seen));
+    result.check(across_seen >= MIN_ACROSS, $sformatf(
+                 "only %0d channel pairs from two sources", across_seen));
     result.check(drained_seen >= TRIALS, $sformatf("only %0d drained checks", drained_seen));
     result.finish(TRIALS * CYCLES_PER_TRIAL);
   end

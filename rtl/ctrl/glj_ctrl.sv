@@ -198,6 +198,7 @@ module glj_ctrl
   logic                                     acq_failed;
   logic                                     acq_rec_valid;
   glj_ctrl_acq_rec_t                        acq_rec;
+  logic                                     handoff_offer;
   logic                                     handoff_valid;
   glj_ctrl_handoff_t                        handoff;
   logic                                     handoff_taken;
@@ -240,6 +241,7 @@ module glj_ctrl
         .o_outcome_aborted(acq_outcome_aborted),
         .o_rec_valid      (acq_rec_valid),
         .o_rec            (acq_rec),
+        .o_handoff_offer  (handoff_offer),
         .o_handoff_valid  (handoff_valid),
         .o_handoff        (handoff),
         .i_handoff_taken  (handoff_taken)
@@ -254,6 +256,7 @@ module glj_ctrl
     assign acq_outcome_aborted = 1'b0;
     assign acq_rec_valid       = 1'b0;
     assign acq_rec             = '0;
+    assign handoff_offer       = 1'b0;
     assign handoff_valid       = 1'b0;
     assign handoff             = '0;
 
@@ -279,7 +282,9 @@ module glj_ctrl
   // configuration check of the chosen channel is registered, to keep the
   // wide multiplexer and compares off the state update. Both clocks must be
   // free of APB writes, so the configuration checked is the one the start
-  // loads.
+  // loads. The check is not taken while a write is in its setup phase,
+  // which keeps every write access off the start clock without looking at
+  // the APB inputs there.
   logic            reacquire_any;
   logic [CH_W-1:0] reacquire_ch;
   logic            reacquire_fire;
@@ -288,6 +293,7 @@ module glj_ctrl
   logic [CH_W-1:0] check_ch_r;
   logic            check_ok_r;
   logic            check_live;
+  logic            write_setup;
 
   always_comb begin
     reacquire_any = 1'b0;
@@ -304,7 +310,7 @@ module glj_ctrl
     if (!i_rst_n) begin
       check_valid_r <= 1'b0;
     end else begin
-      check_valid_r <= reacquire_any && !apb_write;
+      check_valid_r <= reacquire_any && !apb_write && !write_setup;
     end
   end
 
@@ -313,7 +319,8 @@ module glj_ctrl
     check_ok_r <= acq_startable(ch_cfg[reacquire_ch]);
   end
 
-  assign check_live = check_valid_r && reacquire_r[check_ch_r] && !apb_write;
+  assign write_setup = psel && !penable && pwrite;
+  assign check_live = check_valid_r && reacquire_r[check_ch_r];
   assign reacquire_fire = check_live && check_ok_r;
   assign reacquire_drop = check_live && !check_ok_r;
 
@@ -499,6 +506,7 @@ module glj_ctrl
       .i_start_valid   (load_start_valid),
       .i_start_ch      (load_start_ch),
       .i_start_acq     (load_start_acq),
+      .i_handoff_offer (handoff_offer),
       .i_handoff_valid (handoff_valid),
       .i_handoff       (handoff),
       .o_handoff_taken (handoff_taken),
@@ -628,6 +636,9 @@ module glj_ctrl
   a_handoff_while_starting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       handoff_valid |-> (state_r[handoff.ch] == STATE_STARTING));
+
+  a_reacquire_without_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_live |-> !apb_write);
 
   a_reacquire_from_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

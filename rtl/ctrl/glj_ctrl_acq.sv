@@ -37,6 +37,7 @@ module glj_ctrl_acq
     output logic                                        o_outcome_aborted,
     output logic                                        o_rec_valid,
     output glj_ctrl_acq_rec_t                           o_rec,
+    output logic                                        o_handoff_offer,
     output logic                                        o_handoff_valid,
     output glj_ctrl_handoff_t                           o_handoff,
     input  logic                                        i_handoff_taken
@@ -81,31 +82,31 @@ module glj_ctrl_acq
 
   // Channels queue in the order their acquisitions start, and a retry joins
   // at the tail. As in the start queue, an entry left by a STOP is reused.
-  logic [ NUM_CHANNELS-1:0] in_queue_r;
-  logic [ NUM_CHANNELS-1:0] wait_r;
-  logic [ NUM_CHANNELS-1:0] in_queue_nxt;
-  logic [ NUM_CHANNELS-1:0] wait_nxt;
+  glj_ctrl_queue_marks_t                     marks_r;
+  glj_ctrl_queue_marks_t                     marks_nxt;
+  logic                  [ MAX_CHANNELS-1:0] active;
 
-  logic                     retry_pending_r;
-  logic [         CH_W-1:0] retry_ch_r;
-  logic                     push_valid;
-  logic [         CH_W-1:0] push_ch;
-  logic                     queue_push;
-  logic                     queue_pop;
-  logic                     queue_full;
-  logic                     queue_empty;
-  logic [         CH_W-1:0] queue_head;
-  logic [QUEUE_COUNT_W-1:0] queue_count;
-  logic                     head_discard;
-  logic                     head_issue;
-  logic                     cmd_valid_r;
-  logic                     cmd_live;
-  logic                     cmd_accept;
+  logic                                      retry_pending_r;
+  logic                  [         CH_W-1:0] retry_ch_r;
+  logic                                      push_valid;
+  logic                  [         CH_W-1:0] push_ch;
+  logic                                      queue_push;
+  logic                                      queue_pop;
+  logic                                      queue_full;
+  logic                                      queue_empty;
+  logic                  [         CH_W-1:0] queue_head;
+  logic                  [QUEUE_COUNT_W-1:0] queue_count;
+  logic                                      head_discard;
+  logic                                      head_issue;
+  logic                                      cmd_valid_r;
+  logic                                      cmd_live;
+  logic                                      cmd_accept;
 
   // A retry waits for a clock without a start.
   assign push_valid = i_start_valid || retry_pending_r;
   assign push_ch = i_start_valid ? i_start_ch : retry_ch_r;
-  assign queue_push = push_valid && (!in_queue_r[push_ch] || (queue_pop && (queue_head == push_ch)));
+  assign active = MAX_CHANNELS'(i_acquiring);
+  assign queue_push = push_valid && queue_takes(marks_r, push_ch, queue_pop, queue_head);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -138,34 +139,19 @@ module glj_ctrl_acq
       .o_count    (queue_count)
   );
 
-  assign head_discard = !queue_empty && !(wait_r[queue_head] && i_acquiring[queue_head]);
+  assign head_discard = !queue_empty && queue_head_void(marks_r, active, queue_head);
   assign head_issue = !queue_empty && !head_discard && !cmd_valid_r;
   assign queue_pop = head_discard || head_issue;
 
-  always_comb begin
-    in_queue_nxt = in_queue_r;
-    wait_nxt     = wait_r & i_acquiring;
-    if (queue_pop) begin
-      in_queue_nxt[queue_head] = 1'b0;
-    end
-    if (head_issue) begin
-      wait_nxt[queue_head] = 1'b0;
-    end
-    if (queue_push) begin
-      in_queue_nxt[push_ch] = 1'b1;
-    end
-    if (push_valid) begin
-      wait_nxt[push_ch] = 1'b1;
-    end
-  end
+  assign marks_nxt = queue_marks_next(
+      marks_r, active, queue_head, queue_pop, head_issue, push_valid, push_ch, queue_push
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_queue_r <= '0;
-      wait_r     <= '0;
+      marks_r <= '0;
     end else begin
-      in_queue_r <= in_queue_nxt;
-      wait_r     <= wait_nxt;
+      marks_r <= marks_nxt;
     end
   end
 
@@ -349,7 +335,8 @@ module glj_ctrl_acq
     endcase
   end
 
-  assign o_handoff_valid = (state_r == HANDOFF_OFFER) && handoff_live;
+  assign o_handoff_offer = (state_r == HANDOFF_OFFER);
+  assign o_handoff_valid = o_handoff_offer && handoff_live;
   assign o_handoff.ch    = handoff_ch_r;
   assign o_handoff.gen   = handoff_gen_r;
   assign o_handoff.index = index_r;
@@ -376,7 +363,7 @@ module glj_ctrl_acq
 
   a_queue_holds_each_channel_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count == QUEUE_COUNT_W'($countones(
-      in_queue_r
+      marks_r.queued
   )));
 
   a_command_held_until_ready :

@@ -14,6 +14,7 @@ module glj_ctrl_load
     input  logic                                 i_start_valid,
     input  logic              [        CH_W-1:0] i_start_ch,
     input  logic                                 i_start_acq,
+    input  logic                                 i_handoff_offer,
     input  logic                                 i_handoff_valid,
     input  glj_ctrl_handoff_t                    i_handoff,
     output logic                                 o_handoff_taken,
@@ -37,34 +38,32 @@ module glj_ctrl_load
   // Start queue
   // ==========================================================================
 
-  // A channel sits in the queue at most once. A STOP leaves its entry in
-  // place with the wait flag cleared, and a new start of the channel reuses
-  // the entry, so the queue can never overflow.
-  logic           [ NUM_CHANNELS-1:0] in_queue_r;
-  logic           [ NUM_CHANNELS-1:0] wait_r;
-  logic           [ NUM_CHANNELS-1:0] acq_r;
-  logic           [ NUM_CHANNELS-1:0] in_queue_nxt;
-  logic           [ NUM_CHANNELS-1:0] wait_nxt;
+  // A channel sits in the queue at most once, so the queue can never
+  // overflow.
+  glj_ctrl_queue_marks_t                     marks_r;
+  glj_ctrl_queue_marks_t                     marks_nxt;
+  logic                  [ MAX_CHANNELS-1:0] active;
+  logic                  [ NUM_CHANNELS-1:0] acq_r;
 
-  logic                               queue_push;
-  logic                               queue_pop;
-  logic                               queue_full;
-  logic                               queue_empty;
-  logic           [         CH_W-1:0] queue_head;
-  logic           [QUEUE_COUNT_W-1:0] queue_count;
+  logic                                      queue_push;
+  logic                                      queue_pop;
+  logic                                      queue_full;
+  logic                                      queue_empty;
+  logic                  [         CH_W-1:0] queue_head;
+  logic                  [QUEUE_COUNT_W-1:0] queue_count;
 
-  glj_ctrl_load_e                     state_r;
-  logic           [         CH_W-1:0] load_ch_r;
-  logic           [        GEN_W-1:0] load_gen_r;
-  logic                               head_issue;
-  logic                               handoff_issue;
-  logic                               issue;
-  logic                               head_discard;
-  logic                               engine_free;
-  logic                               load_live;
+  glj_ctrl_load_e                            state_r;
+  logic                  [         CH_W-1:0] load_ch_r;
+  logic                  [        GEN_W-1:0] load_gen_r;
+  logic                                      head_issue;
+  logic                                      handoff_issue;
+  logic                                      issue;
+  logic                                      head_discard;
+  logic                                      engine_free;
+  logic                                      load_live;
 
-  assign queue_push = i_start_valid && (!in_queue_r[i_start_ch] ||
-                                        (queue_pop && (queue_head == i_start_ch)));
+  assign active = MAX_CHANNELS'(i_starting);
+  assign queue_push = i_start_valid && queue_takes(marks_r, i_start_ch, queue_pop, queue_head);
 
   glj_fifo #(
       .WIDTH(CH_W),
@@ -82,38 +81,26 @@ module glj_ctrl_load
   );
 
   // A handoff goes ahead of queued starts, because its start index is fixed.
-  assign head_discard = !queue_empty && !(wait_r[queue_head] && i_starting[queue_head]);
+  // The queue gives way to any handoff on offer, live or not, so the
+  // configuration select comes from flops and not from the liveness check. A
+  // withdrawn handoff costs the queue one clock.
+  assign head_discard = !queue_empty && queue_head_void(marks_r, active, queue_head);
   assign handoff_issue = i_handoff_valid && (state_r == LOAD_IDLE) && engine_free;
   assign head_issue = !queue_empty && !head_discard && (state_r == LOAD_IDLE) && engine_free &&
-      !i_handoff_valid;
+      !i_handoff_offer;
   assign issue = head_issue || handoff_issue;
   assign queue_pop = head_discard || head_issue;
   assign o_handoff_taken = handoff_issue;
 
-  always_comb begin
-    in_queue_nxt = in_queue_r;
-    wait_nxt     = wait_r & i_starting;
-    if (queue_pop) begin
-      in_queue_nxt[queue_head] = 1'b0;
-    end
-    if (head_issue) begin
-      wait_nxt[queue_head] = 1'b0;
-    end
-    if (queue_push) begin
-      in_queue_nxt[i_start_ch] = 1'b1;
-    end
-    if (i_start_valid) begin
-      wait_nxt[i_start_ch] = 1'b1;
-    end
-  end
+  assign marks_nxt = queue_marks_next(
+      marks_r, active, queue_head, queue_pop, head_issue, i_start_valid, i_start_ch, queue_push
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_queue_r <= '0;
-      wait_r     <= '0;
+      marks_r <= '0;
     end else begin
-      in_queue_r <= in_queue_nxt;
-      wait_r     <= wait_nxt;
+      marks_r <= marks_nxt;
     end
   end
 
@@ -144,16 +131,16 @@ module glj_ctrl_load
   glj_ctrl_ch_cfg_t               issue_cfg;
 
   assign engine_free = !req_pending_r && !inflight_r;
-  assign issue_ch = i_handoff_valid ? i_handoff.ch : queue_head;
-  assign issue_gen = i_handoff_valid ? i_handoff.gen : i_gen[queue_head];
-  assign issue_acq = !i_handoff_valid && acq_r[queue_head];
+  assign issue_ch = i_handoff_offer ? i_handoff.ch : queue_head;
+  assign issue_gen = i_handoff_offer ? i_handoff.gen : i_gen[queue_head];
+  assign issue_acq = !i_handoff_offer && acq_r[queue_head];
   assign o_cfg_ch = (state_r == LOAD_IDLE) ? issue_ch : load_ch_r;
 
   // A handoff starts at the index and code phase found by the search, and an
   // acquisition start at code phase 0.
   always_comb begin
     issue_cfg = i_cfg;
-    if (i_handoff_valid) begin
+    if (i_handoff_offer) begin
       issue_cfg.start_index = i_handoff.index;
       issue_cfg.start_chip  = i_handoff.chip;
       issue_cfg.start_frac  = i_handoff.frac;
@@ -395,7 +382,7 @@ module glj_ctrl_load
 
   a_queue_holds_each_channel_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count == QUEUE_COUNT_W'($countones(
-      in_queue_r
+      marks_r.queued
   )));
 
   a_request_held_until_ready :
@@ -413,6 +400,9 @@ module glj_ctrl_load
   a_arm_for_live_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       arm_nxt |-> ((rsp_seen_r || load_acq_r) && i_starting[load_ch_r]));
+
+  a_handoff_valid_on_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_handoff_valid |-> i_handoff_offer);
 
   a_handoff_not_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_issue && handoff_issue));

@@ -259,6 +259,50 @@ package glj_ctrl_pkg;
     return shift;
   endfunction
 
+  // ==========================================================================
+  // Channel queues
+  // ==========================================================================
+
+  // Marks of the start and acquisition queues, one bit per channel: queued
+  // while the channel has an entry, pending while that entry is still
+  // wanted. A stop clears pending through the active mask, and a new
+  // request of the channel reuses its void entry.
+  typedef struct packed {
+    logic [MAX_CHANNELS-1:0] queued;
+    logic [MAX_CHANNELS-1:0] pending;
+  } glj_ctrl_queue_marks_t;
+
+  function automatic logic queue_head_void(glj_ctrl_queue_marks_t marks,
+                                           logic [MAX_CHANNELS-1:0] active, logic [CH_W-1:0] head);
+    return !(marks.pending[head] && active[head]);
+  endfunction
+
+  function automatic logic queue_takes(glj_ctrl_queue_marks_t marks, logic [CH_W-1:0] request_ch,
+                                       logic pop, logic [CH_W-1:0] head);
+    return !marks.queued[request_ch] || (pop && (head == request_ch));
+  endfunction
+
+  function automatic glj_ctrl_queue_marks_t queue_marks_next(
+      glj_ctrl_queue_marks_t marks, logic [MAX_CHANNELS-1:0] active, logic [CH_W-1:0] head,
+      logic pop, logic issue, logic request, logic [CH_W-1:0] request_ch, logic push);
+    glj_ctrl_queue_marks_t next;
+    next.queued  = marks.queued;
+    next.pending = marks.pending & active;
+    if (pop) begin
+      next.queued[head] = 1'b0;
+    end
+    if (issue) begin
+      next.pending[head] = 1'b0;
+    end
+    if (push) begin
+      next.queued[request_ch] = 1'b1;
+    end
+    if (request) begin
+      next.pending[request_ch] = 1'b1;
+    end
+    return next;
+  endfunction
+
   // Handoff start handed to the loader: index S, chip and fraction of phi_S
   typedef struct packed {
     logic [CH_W-1:0]         ch;

@@ -39,11 +39,14 @@ module glj_ctrl_rec
   localparam int ACQ_COUNT_W = $clog2(ACQ_QUEUE_DEPTH + 1);
   localparam int FIFO_W = REC_W + 1;
   localparam int FIFO_COUNT_W = $clog2(REC_FIFO_DEPTH + 1);
+  localparam int ORDER_DEPTH = EVENT_SOURCES * EVENT_QUEUE_DEPTH + TRACK_QUEUE_DEPTH + ACQ_QUEUE_DEPTH;
+  localparam int ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
 
   // ==========================================================================
   // Source queues
   // ==========================================================================
 
+  logic                 [RECORD_SOURCES-1:0] queue_push;
   logic                 [RECORD_SOURCES-1:0] queue_ready;
   logic                 [RECORD_SOURCES-1:0] queue_pop;
   logic                 [RECORD_SOURCES-1:0] queue_full;
@@ -55,6 +58,15 @@ module glj_ctrl_rec
   logic                 [ TRACK_COUNT_W-1:0] track_count;
   logic                 [   ACQ_COUNT_W-1:0] acq_count;
 
+  always_comb begin
+    queue_push = '0;
+    for (int source = 0; source < EVENT_SOURCES; source++) begin
+      queue_push[source] = i_event_valid[source] && !queue_full[source];
+    end
+    queue_push[SOURCE_TRACK] = i_track_valid && !queue_full[SOURCE_TRACK];
+    queue_push[SOURCE_ACQ]   = i_acq_valid && !queue_full[SOURCE_ACQ];
+  end
+
   for (genvar source = 0; source < EVENT_SOURCES; source++) begin : g_event_queue
     logic empty;
 
@@ -64,7 +76,7 @@ module glj_ctrl_rec
     ) u_queue (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_push     (i_event_valid[source] && !queue_full[source]),
+        .i_push     (queue_push[source]),
         .i_push_data(i_event[source]),
         .o_full     (queue_full[source]),
         .i_pop      (queue_pop[source]),
@@ -85,7 +97,7 @@ module glj_ctrl_rec
   ) u_track_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (i_track_valid && !queue_full[SOURCE_TRACK]),
+      .i_push     (queue_push[SOURCE_TRACK]),
       .i_push_data(i_track),
       .o_full     (queue_full[SOURCE_TRACK]),
       .i_pop      (queue_pop[SOURCE_TRACK]),
@@ -105,7 +117,7 @@ module glj_ctrl_rec
   ) u_acq_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (i_acq_valid && !queue_full[SOURCE_ACQ]),
+      .i_push     (queue_push[SOURCE_ACQ]),
       .i_push_data(i_acq),
       .o_full     (queue_full[SOURCE_ACQ]),
       .i_pop      (queue_pop[SOURCE_ACQ]),
@@ -118,7 +130,55 @@ module glj_ctrl_rec
   assign queue_overflow[SOURCE_ACQ] = i_acq_valid && queue_full[SOURCE_ACQ];
 
   // ==========================================================================
-  // Round-robin grant into the candidate register
+  // Arrival order
+  // ==========================================================================
+
+  // Each entry holds the sources that took a record on one clock. Records
+  // are served entry by entry, so a channel's records leave in the order of
+  // its events whatever queues they wait in. Within an entry the lowest
+  // source goes first, which puts a lock loss ahead of an interval result
+  // of the same channel. Every entry holds a queued record, so the order
+  // queue cannot fill before the source queues do. It is a shift register,
+  // so the head comes straight from flops.
+  logic                                          order_push;
+  logic                                          order_pop;
+  logic [   ORDER_DEPTH-1:0][RECORD_SOURCES-1:0] order_r;
+  logic [   ORDER_DEPTH-1:0][RECORD_SOURCES-1:0] order_nxt;
+  logic [ ORDER_COUNT_W-1:0]                     order_count_r;
+  logic [ ORDER_COUNT_W-1:0]                     order_tail;
+  logic [RECORD_SOURCES-1:0]                     order_head;
+  logic                                          order_empty;
+  logic [RECORD_SOURCES-1:0]                     served_r;
+  logic [RECORD_SOURCES-1:0]                     waiting;
+  logic [RECORD_SOURCES-1:0]                     grant_mask;
+
+  assign order_push  = (queue_push != '0);
+  assign order_head  = order_r[0];
+  assign order_empty = (order_count_r == '0);
+  assign order_tail  = order_count_r - ORDER_COUNT_W'(order_pop);
+
+  always_comb begin
+    order_nxt = order_r;
+    if (order_pop) begin
+      order_nxt = {RECORD_SOURCES'(0), order_r[ORDER_DEPTH-1:1]};
+    end
+    if (order_push) begin
+      order_nxt[order_tail] = queue_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_r       <= '0;
+      order_count_r <= '0;
+    end else begin
+      order_r       <= order_nxt;
+      order_count_r <= order_count_r + ORDER_COUNT_W'(order_push) - ORDER_COUNT_W'(order_pop);
+    end
+  end
+
+  // ==========================================================================
+  // Grant into the candidate register
   // ==========================================================================
 
   logic                                 cand_valid_r;
@@ -126,58 +186,54 @@ module glj_ctrl_rec
   logic                                 cand_ends_run_r;
   logic            [          CH_W-1:0] cand_ch_r;
   logic            [         GEN_W-1:0] cand_gen_r;
-  logic            [         REC_W-1:0] cand_word_r      [MAX_RECORD_WORDS];
+  logic            [         REC_W-1:0] cand_word_r     [MAX_RECORD_WORDS];
   logic                                 cand_free;
   logic                                 cand_done;
 
-  logic            [      SOURCE_W-1:0] rr_r;
   logic            [      SOURCE_W-1:0] grant;
   logic                                 grant_valid;
-  logic            [        SOURCE_W:0] candidate_sum;
-  logic            [      SOURCE_W-1:0] candidate_source;
+  logic                                 grant_take;
   glj_ctrl_event_t                      grant_event;
 
+  // The queue_ready term never changes a grant. It keeps the record balance
+  // independent of the order queue contents, so its proof stays inductive.
+  assign waiting     = order_empty ? '0 : (order_head & ~served_r & queue_ready);
+  assign grant_valid = (waiting != '0);
+  assign grant_mask  = waiting & (~waiting + 1'b1);
+  assign grant_take  = cand_free && grant_valid;
+
   always_comb begin
-    grant_valid = 1'b0;
-    grant       = rr_r;
-    for (int offset = 0; offset < RECORD_SOURCES; offset++) begin
-      candidate_sum = (SOURCE_W + 1)'(rr_r) + (SOURCE_W + 1)'(offset);
-      if (candidate_sum >= (SOURCE_W + 1)'(RECORD_SOURCES)) begin
-        candidate_sum = candidate_sum - (SOURCE_W + 1)'(RECORD_SOURCES);
-      end
-      candidate_source = SOURCE_W'(candidate_sum);
-      if (!grant_valid && queue_ready[candidate_source]) begin
-        grant_valid = 1'b1;
-        grant       = candidate_source;
+    grant = '0;
+    for (int source = RECORD_SOURCES - 1; source >= 0; source--) begin
+      if (waiting[source]) begin
+        grant = SOURCE_W'(source);
       end
     end
   end
 
-  always_comb begin
-    queue_pop = '0;
-    if (cand_free && grant_valid) begin
-      queue_pop[grant] = 1'b1;
+  assign queue_pop = grant_take ? grant_mask : '0;
+  assign order_pop = grant_take && (waiting == grant_mask);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r <= 1'b0;
+      served_r     <= '0;
+    end else begin
+      if (cand_free) begin
+        cand_valid_r <= grant_valid;
+      end
+      if (order_pop) begin
+        served_r <= '0;
+      end else if (grant_take) begin
+        served_r <= served_r | grant_mask;
+      end
     end
   end
 
   assign grant_event = event_head[(int'(grant)<EVENT_SOURCES)?grant : 0];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cand_valid_r <= 1'b0;
-      rr_r         <= '0;
-    end else begin
-      if (cand_free) begin
-        cand_valid_r <= grant_valid;
-      end
-      if (cand_free && grant_valid) begin
-        rr_r <= (grant == SOURCE_W'(RECORD_SOURCES - 1)) ? '0 : grant + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cand_free && grant_valid) begin
+    if (grant_take) begin
       case (int'(grant))
         SOURCE_TRACK: begin
           cand_words_r    <= RECORD_WORDS_W'(2);
@@ -299,12 +355,29 @@ module glj_ctrl_rec
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic unused_counts;
-  assign unused_counts = ^{event_count[0], event_count[1], event_count[2], track_count, acq_count};
-
   a_grant_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant_valid |-> (int'(grant) < RECORD_SOURCES));
+
+  a_order_entry_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !order_empty |-> ((order_head & ~served_r & ~queue_ready) == '0));
+
+  a_served_in_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (served_r & ~order_head) == '0);
+
+  a_order_push_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      order_push |-> (int'(order_tail) < ORDER_DEPTH));
+
+  a_order_not_above_records :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(order_count_r) <= (int'(event_count[0]) + int'(event_count[1]) +
+                              int'(event_count[2]) + int'(track_count) + int'(acq_count)));
+
+  a_order_entries_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (order_r[order_count_r-1'b1] != '0) || order_empty);
 
   a_record_push_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> !fifo_full);

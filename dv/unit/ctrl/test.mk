@@ -22,3 +22,9 @@ ctrl_acq0_TOP := tb_ctrl
 ctrl_acq0_FILES := $(CTRL_DIR)/files.f $(CTRL_DIR)/tb_ctrl.sv
 ctrl_acq0_FLAGS := -GACQ_EN=0 -GRANDOM_RUNS=4
 ctrl_acq0_SEED := 53
+
+# Record path alone, per-channel order across the source queues
+TESTS += ctrl_rec
+ctrl_rec_TOP := tb_ctrl_rec
+ctrl_rec_FILES := $(CTRL_DIR)/files.f $(CTRL_DIR)/tb_ctrl_rec.sv
+ctrl_rec_SEED := 54
