@@ -34,7 +34,25 @@ end of the range. Note that a change of ``AGC_BLOCK_LOG2`` while a channel
 runs ends a partial block that is already longer than the new L on its next
 sample.
 
-1.2 Power context
+1.2 Realignment
+---------------
+
+An attack or step block (section 1.5) sets a pending flag of its channel and
+records the apply index A of its word. While the flag is set, the channel's
+samples are held: they write an empty context and never end a block. The
+first sample whose index is at or after A, tested as (index - A) mod 2^16
+below 2^15, clears the flag and starts a new block from an empty context.
+The new block is therefore measured wholly at the gain of the word.
+
+The flag is set by the last stage of the block-end pipeline, about 13 clocks
+after the block's last sample, and the test is made at stage 1. A sample of
+the same channel in between is accumulated into the context and then
+dropped by the first held sample, which is the same result as holding it.
+Each channel has an epoch bit that toggles on every run start and travels
+with the block end. A request whose epoch no longer matches comes from a
+run that has ended and is ignored, and a run start clears the flag.
+
+1.3 Power context
 -----------------
 
 The context of a channel is held in a ``glj_ram_1r1w`` of one 65-bit row per
@@ -64,7 +82,7 @@ back one clock after it, and a same-channel sample at distance 1 or 2 takes
 its context from the write-back register or the one behind it. A block end
 writes an empty context.
 
-1.3 Level
+1.4 Level
 ---------
 
 A block end or a run start enters the block-end pipeline, at most one per
@@ -87,20 +105,47 @@ and the scale add at most 0.012. About 0.35 % of blocks therefore round to
 the neighbour of the exactly rounded level, which only happens within 0.012
 of a rounding boundary.
 
-1.4 Loop
+1.5 Loop
 --------
 
-With e = AGC_SETPOINT - lev, a block whose saturated-component count is
-above ``AGC_SAT_LIMIT`` sets g = g - AGC_ATTACK_STEP and leaves J unchanged.
-Any other block updates
+With e = AGC_SETPOINT - lev, each block takes one of three updates, listed
+in the following table in order of precedence.
 
-   J = J + ((AGC_KI e) >>> 16),
-   g = g + ((AGC_KP e) >>> 8) + J,
+.. list-table:: Loop updates
+   :header-rows: 1
 
-where >>> is the arithmetic shift (rounding towards minus infinity). J is
-saturated to 18 bits (-131,072 to 131,071) so that a loop held at a gain
-limit cannot wrap it. The new g is saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]
-and is reported on ``o_gain``.
+   * - Update
+     - Condition
+     - New g
+     - J
+   * - Attack
+     - Saturated-component count S above ``AGC_SAT_LIMIT``
+     - g + min(e - ((192 S) >> AGC_BLOCK_LOG2), -AGC_ATTACK_STEP)
+     - Kept
+   * - Step
+     - \|e\| > 128 (``STEP_LIMIT``, 2 dB)
+     - g + e
+     - Kept
+   * - Loop
+     - Any other block
+     - g + ((AGC_KP e) >>> 8) + (J >>> 16)
+     - J + AGC_KI e
+
+The shift >>> is arithmetic (rounding towards minus infinity). J is held
+with 16 fraction bits, so a small AGC_KI still moves the gain over several
+blocks, and it is saturated to 34 bits (18 integer bits) so that a loop held
+at a gain limit cannot wrap it. The new g is saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]
+and is reported on ``o_gain``. Attack and step blocks realign the blocks of
+their channel (section 1.2).
+
+A clipped block reads below its true level, by about 0.6 dB at 7 % of the
+components clipped and without bound when all of them are. The attack
+therefore takes the full error, widened by up to 6 dB in proportion to the
+clipped fraction, whenever that is more than the attack step. The term
+192 S is formed as (S << 7) + (S << 6) in the block-end stage and travels
+with the block to the loop. The step correction removes a large error in one
+word, and the realignment keeps the next block free of samples at the old
+gain, which would dominate its mean power.
 
 The loop state (g, J) is a flop table written only by the last stage of the
 block-end pipeline. Block ends of one channel are at least 128 samples apart,
@@ -110,7 +155,7 @@ run start travels the same pipeline, so it never overtakes a block end of the
 run before it. ``o_sat_event`` pulses for one clock on every fast-attack
 block.
 
-1.5 Gain words
+1.6 Gain words
 --------------
 
 Every block end forms the word (g, A) with A = (n + 256) mod 2^16, n being
@@ -137,7 +182,7 @@ starts. A pending word of an earlier run is still sent after a restart.
 clock after its handshake, for the gain-change flag of the acquisition
 capture.
 
-1.6 Pipeline
+1.7 Pipeline
 ------------
 
 The stages are listed in the following table, counted from the clock on which
@@ -151,7 +196,7 @@ a block's last sample is at ``i_head``.
    * - 0
      - Enable decision, square operands, full-scale components
    * - 1
-     - Square products
+     - Square products, realignment test
    * - 2
      - I^2 + Q^2, context read, forwarding selects
    * - 3
@@ -165,9 +210,9 @@ a block's last sample is at ``i_head``.
    * - 10
      - Error, KP and KI operands
    * - 11
-     - KP and KI products
+     - KP and KI products, step test, attack change
    * - 12
-     - Loop state read, integrator, proportional and attack sums
+     - Loop state read, integrator, proportional, attack and step sums
    * - 13
      - Gain sum and saturation, loop state write, word to the pending slot
    * - 14
@@ -177,7 +222,7 @@ a block's last sample is at ``i_head``.
    * - 16
      - Earliest TVALID of the word
 
-1.7 Log-of-mean bias
+1.8 Log-of-mean bias
 --------------------
 
 The level is the logarithm of a mean, so on noise-like input its expectation
@@ -215,17 +260,24 @@ each block length is listed in the following table.
 A pilot well above the noise lowers the bias further, because its power does
 not fluctuate.
 
-1.8 Loop settling
+1.9 Loop settling
 -----------------
 
-A word applies 256 samples after its block ends, so the block that follows a
-gain change is measured partly at the old gain. With AGC_KP = 256 (full
-correction per block) the loop therefore overshoots, and with short blocks
-it oscillates. The settling after a 30 dB step, measured in ``agc_loop`` to
-within 16 (0.25 dB) of the setpoint on a constant-envelope channel through
-the channelizer rule, is listed in the following table as the largest value
-over the channels of the seed-1 run. An upward step first clips at full
-scale, so the fast attack acts before the loop.
+A word applies 256 samples after its block ends, so without realignment the
+block after a gain change would be measured partly at the old gain. At 512
+and 1,024 samples its mean power is then dominated by the louder part, and a
+full correction per block rings at 128 and 256 samples. Errors above 2 dB are
+therefore removed by step and attack updates, each followed by a block
+measured wholly at the new gain, and the loop gains only act on the
+remaining error. The recommended ``AGC_KP`` rises with the block length,
+because a longer block is less noisy and its correction lands only a quarter
+or half of a block into the next one.
+
+The settling after a 30 dB step, measured in ``agc_loop`` to within 16
+(0.25 dB) of the setpoint on a constant-envelope channel through the
+channelizer rule, is listed in the following table as the largest value over
+the channels of the seed-1 run. An upward step first clips at full scale, so
+the attack acts before the loop.
 
 .. list-table:: Measured settling after a 30 dB step (samples)
    :header-rows: 1
@@ -238,29 +290,33 @@ scale, so the fast attack acts before the loop.
    * - 8
      - 96
      - 0
-     - 2,525
-     - 3,538
+     - 986
+     - 1,306
    * - 9
-     - 128
+     - 192
      - 0
-     - 3,706
-     - 6,015
-   * - 10 (reset value)
-     - 256 (reset value)
+     - 1,399
+     - 1,374
+   * - 10
+     - 256
      - 0
-     - 4,471
-     - 10,598
+     - 2,164
+     - 2,147
 
-The 500 us target of 3,840 samples at 7.68 Msps is met with
-AGC_BLOCK_LOG2 = 8 and AGC_KP = 96, and not with the reset values.
+The settling on noise-like input through ``glj_top`` is measured by the
+``uc4`` accuracy run. At 1,024 samples only three corrections fit in the
+3,840 samples of the 500 us target, and the level of a block spreads by
+about 0.19 dB, so the last of them can land just outside 0.25 dB.
 
-1.9 Implementation
-------------------
+1.10 Implementation
+-------------------
 
 Synthesized on its own at the slow corner, ``glj_agc`` is 47,500 cells after
 floorplan with a worst setup slack of 1,063 ps at 2,604 ps. The pending words
 and counters account for 14,300 cells and the context RAM, which is in flops,
-for 11,600.
+for 11,600. These figures were taken before the realignment flags, the step
+test and the clip term were added (about 750 flops and four adders), and
+have not been repeated.
 
 2. Ports
 ========
@@ -344,14 +400,15 @@ testbench before it is sent, so one rounded level is expected.
    * - ``agc_random``
      - Random channel mix, levels, block lengths (out-of-range values too),
        gains, limits, saturation, enable toggles, backpressure and reset in
-       mid-traffic. Words, round-robin order, late re-stamps, events,
-       counters, ``o_gain`` and ``o_gain_taken``
+       mid-traffic. Words, attack, step and loop updates, realignment,
+       round-robin order, late re-stamps, events, counters, ``o_gain`` and
+       ``o_gain_taken``
    * - ``agc_backpressure``
      - Random and long (up to 12,000 clocks) TREADY low, with replaced and
        late counts against the model and the AXI stability assertion
    * - ``agc_loop``
-     - Closed loop through the channelizer rule with 30 dB steps up and down,
-       settling of section 1.8
+     - Closed loop through the channelizer rule with 30 dB steps up and down
+       at the recommended gains, settling of section 1.9
    * - ``agc_same_channel``
      - Long runs of one channel through 40 to 80 block ends each, with TREADY
        raised exactly when a new word arrives or when the index reaches the

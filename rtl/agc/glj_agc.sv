@@ -31,8 +31,12 @@ module glj_agc
 
   localparam logic signed [SAMPLE_W-1:0] SAMPLE_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
   localparam logic signed [SAMPLE_W-1:0] SAMPLE_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
-  localparam logic signed [INTEGRATOR_W-1:0] INTEGRATOR_MAX = {1'b0, {(INTEGRATOR_W - 1) {1'b1}}};
-  localparam logic signed [INTEGRATOR_W-1:0] INTEGRATOR_MIN = {1'b1, {(INTEGRATOR_W - 1) {1'b0}}};
+  localparam logic signed [INTEGRATOR_FULL_W-1:0] INTEGRATOR_MAX = {
+    1'b0, {(INTEGRATOR_FULL_W - 1) {1'b1}}
+  };
+  localparam logic signed [INTEGRATOR_FULL_W-1:0] INTEGRATOR_MIN = {
+    1'b1, {(INTEGRATOR_FULL_W - 1) {1'b0}}
+  };
 
   // ==========================================================================
   // Enable tracking
@@ -129,17 +133,80 @@ module glj_agc
     end
   end
 
+  // ==========================================================================
+  // Block realignment
+  // ==========================================================================
+
+  // After an attack or step block the channel drops its samples up to the
+  // word's apply index A, and the first sample at or after A starts a block.
+  // The epoch bit toggles on every run start, so a request made by the last
+  // block of an earlier run is ignored.
+  logic         [NUM_CHANNELS-1:0] realign_pending_r;
+  logic         [GAIN_INDEX_W-1:0] realign_index_r       [NUM_CHANNELS];
+  logic         [NUM_CHANNELS-1:0] epoch_r;
+
+  sample_info_t                    decide_info;
+  logic         [GAIN_INDEX_W-1:0] decide_distance;
+  logic                            decide_due;
+  logic                            decide_pending;
+  logic                            decide_realign;
+  logic                            decide_hold;
+  logic                            decide_epoch;
+
+  logic                            read_realign_r;
+  logic                            read_hold_r;
+  logic                            read_epoch_r;
+
+  logic                            realign_request;
+  logic         [      ADDR_W-1:0] realign_request_addr;
+  logic         [GAIN_INDEX_W-1:0] realign_request_index;
+
+  assign decide_info = square_info_r[MULT_LATENCY-2];
+  assign decide_distance = decide_info.index - realign_index_r[decide_info.addr];
+  assign decide_due = !decide_distance[GAIN_INDEX_W-1];
+  assign decide_pending = decide_info.enabled && !decide_info.first &&
+      realign_pending_r[decide_info.addr];
+
+  assign decide_realign = decide_pending && decide_due;
+  assign decide_hold = decide_pending && !decide_due;
+  assign decide_epoch = epoch_r[decide_info.addr] ^ decide_info.first;
+
+  // A run start on the same clock wins over a request of the run before it
   always_ff @(posedge i_clk) begin
-    square_info_r[0].first <= in_info.first;
-    square_info_r[0].addr  <= in_info.addr;
-    square_info_r[0].index <= in_info.index;
-    square_info_r[0].sat   <= in_info.sat;
-    for (int stage = 1; stage < MULT_LATENCY; stage++) begin
-      square_info_r[stage].first <= square_info_r[stage-1].first;
-      square_info_r[stage].addr  <= square_info_r[stage-1].addr;
-      square_info_r[stage].index <= square_info_r[stage-1].index;
-      square_info_r[stage].sat   <= square_info_r[stage-1].sat;
+    if (!i_rst_n) begin
+      realign_pending_r <= '0;
+      epoch_r           <= '0;
+    end else begin
+      if (realign_request) begin
+        realign_pending_r[realign_request_addr] <= 1'b1;
+      end
+      if (decide_info.enabled && decide_info.first) begin
+        realign_pending_r[decide_info.addr] <= 1'b0;
+        epoch_r[decide_info.addr]           <= !epoch_r[decide_info.addr];
+      end else if (decide_realign) begin
+        realign_pending_r[decide_info.addr] <= 1'b0;
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (realign_request) begin
+      realign_index_r[realign_request_addr] <= realign_request_index;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    square_info_r[0].first              <= in_info.first;
+    square_info_r[0].addr               <= in_info.addr;
+    square_info_r[0].index              <= in_info.index;
+    square_info_r[0].sat                <= in_info.sat;
+    square_info_r[MULT_LATENCY-1].first <= decide_info.first;
+    square_info_r[MULT_LATENCY-1].addr  <= decide_info.addr;
+    square_info_r[MULT_LATENCY-1].index <= decide_info.index;
+    square_info_r[MULT_LATENCY-1].sat   <= decide_info.sat;
+    read_realign_r                      <= decide_realign;
+    read_hold_r                         <= decide_hold;
+    read_epoch_r                        <= decide_epoch;
   end
 
   // Block length held inside the supported range
@@ -163,6 +230,9 @@ module glj_agc
   logic                                 update_far_r;
   logic             [ BLOCK_LOG2_W-1:0] update_block_log2_r;
   logic             [BLOCK_COUNT_W-1:0] update_last_count_r;
+  logic                                 update_realign_r;
+  logic                                 update_hold_r;
+  logic                                 update_epoch_r;
 
   logic                                 write_valid_r;
   logic             [       ADDR_W-1:0] write_addr_r;
@@ -187,6 +257,9 @@ module glj_agc
 
   always_ff @(posedge i_clk) begin
     update_info_r.first <= read_info.first;
+    update_realign_r    <= read_realign_r;
+    update_hold_r       <= read_hold_r;
+    update_epoch_r      <= read_epoch_r;
     update_info_r.addr  <= read_info.addr;
     update_info_r.index <= read_info.index;
     update_info_r.sat   <= read_info.sat;
@@ -227,7 +300,7 @@ module glj_agc
     if (update_near_r) begin
       context_now = write_context_r;
     end
-    if (update_info_r.first) begin
+    if (update_info_r.first || update_realign_r) begin
       context_now = '0;
     end
 
@@ -235,8 +308,8 @@ module glj_agc
     context_sum.count = context_now.count + 1'b1;
     context_sum.sat = context_now.sat + SAT_COUNT_W'(update_info_r.sat);
 
-    block_end = context_now.count >= update_last_count_r;
-    context_nxt = block_end ? '0 : context_sum;
+    block_end = !update_hold_r && (context_now.count >= update_last_count_r);
+    context_nxt = (block_end || update_hold_r) ? '0 : context_sum;
   end
 
   always_ff @(posedge i_clk) begin
@@ -263,6 +336,8 @@ module glj_agc
   typedef struct packed {
     logic                    clear;
     logic                    attack;
+    logic                    epoch;
+    logic [CLIP_W-1:0]       clip;
     logic [ADDR_W-1:0]       addr;
     logic [GAIN_INDEX_W-1:0] apply_index;
   } block_event_t;
@@ -274,6 +349,7 @@ module glj_agc
   logic [ SAT_COUNT_W-1:0] event_sat_r;
   logic [GAIN_INDEX_W-1:0] event_index_r;
   logic [BLOCK_LOG2_W-1:0] event_block_log2_r;
+  logic                    event_epoch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -290,16 +366,24 @@ module glj_agc
     event_sat_r        <= context_sum.sat;
     event_index_r      <= update_info_r.index;
     event_block_log2_r <= update_block_log2_r;
+    event_epoch_r      <= update_epoch_r;
   end
 
-  block_event_t event_tag;
-  logic         event_attack;
+  block_event_t                      event_tag;
+  logic                              event_attack;
+  logic         [CLIP_PRODUCT_W-1:0] event_clip_product;
+  logic         [        CLIP_W-1:0] event_clip;
 
   assign event_attack = 16'(event_sat_r) > i_agc_cfg.sat_limit;
+  assign event_clip_product = (CLIP_PRODUCT_W'(event_sat_r) << CLIP_SHIFT_HIGH) +
+      (CLIP_PRODUCT_W'(event_sat_r) << CLIP_SHIFT_LOW);
+  assign event_clip = CLIP_W'(event_clip_product >> event_block_log2_r);
 
   assign event_tag = '{
           clear: event_clear_r,
           attack: event_attack,
+          epoch: event_epoch_r,
+          clip: event_clip,
           addr: event_addr_r,
           apply_index: event_index_r + GAIN_INDEX_W'(GAIN_LEAD)
       };
@@ -378,42 +462,62 @@ module glj_agc
     end
   end
 
+  // Step detection and the attack change, beside the products
+  logic signed [ ERROR_W-1:0] error_r;
+  logic signed [ ERROR_W-1:0] step_error_r;
+  logic signed [ATTACK_W-1:0] attack_error;
+  logic signed [ATTACK_W-1:0] attack_limit;
+  logic signed [ATTACK_W-1:0] attack_change_r;
+  logic                       step_r;
+
+  assign attack_error = ATTACK_W'(error_r) - ATTACK_W'(loop_tag_r[0].clip);
+  assign attack_limit = -ATTACK_W'(i_agc_cfg.attack_step);
+
+  always_ff @(posedge i_clk) begin
+    error_r         <= error;
+    step_error_r    <= error_r;
+    attack_change_r <= (attack_error < attack_limit) ? attack_error : attack_limit;
+    step_r          <= (error_r > ERROR_W'(STEP_LIMIT)) || (error_r < -ERROR_W'(STEP_LIMIT));
+  end
+
   // ==========================================================================
   // Loop update
   // ==========================================================================
 
   // The loop state is written only here. Block ends of one channel are at
   // least 128 samples apart, so the read below never sees a write in flight.
-  logic signed  [      GAIN_W-1:0] gain_r         [NUM_CHANNELS];
-  logic signed  [INTEGRATOR_W-1:0] integrator_r   [NUM_CHANNELS];
+  logic signed  [           GAIN_W-1:0] gain_r         [NUM_CHANNELS];
+  logic signed  [INTEGRATOR_FULL_W-1:0] integrator_r   [NUM_CHANNELS];
 
-  block_event_t                    loop_tag;
-  logic signed  [      GAIN_W-1:0] gain_old;
-  logic signed  [INTEGRATOR_W-1:0] integrator_old;
-  logic signed  [  INTEGRATOR_W:0] integrator_sum;
-  logic signed  [INTEGRATOR_W-1:0] integrator_nxt;
+  block_event_t                         loop_tag;
+  logic signed  [           GAIN_W-1:0] gain_old;
+  logic signed  [INTEGRATOR_FULL_W-1:0] integrator_old;
+  logic signed  [  INTEGRATOR_FULL_W:0] integrator_sum;
+  logic signed  [INTEGRATOR_FULL_W-1:0] integrator_nxt;
 
   assign loop_tag       = loop_tag_r[MULT_LATENCY-1];
   assign gain_old       = gain_r[loop_tag.addr];
   assign integrator_old = integrator_r[loop_tag.addr];
 
   always_comb begin
-    integrator_sum = (INTEGRATOR_W + 1)'(integrator_old) +
-        (INTEGRATOR_W + 1)'($signed(ki_product) >>> KI_SHIFT);
-    if (integrator_sum > (INTEGRATOR_W + 1)'(INTEGRATOR_MAX)) begin
+    integrator_sum = (INTEGRATOR_FULL_W + 1)'(integrator_old) +
+        (INTEGRATOR_FULL_W + 1)'($signed(ki_product));
+    if (integrator_sum > (INTEGRATOR_FULL_W + 1)'(INTEGRATOR_MAX)) begin
       integrator_nxt = INTEGRATOR_MAX;
-    end else if (integrator_sum < (INTEGRATOR_W + 1)'(INTEGRATOR_MIN)) begin
+    end else if (integrator_sum < (INTEGRATOR_FULL_W + 1)'(INTEGRATOR_MIN)) begin
       integrator_nxt = INTEGRATOR_MIN;
     end else begin
-      integrator_nxt = INTEGRATOR_W'(integrator_sum);
+      integrator_nxt = INTEGRATOR_FULL_W'(integrator_sum);
     end
   end
 
-  logic                            apply_valid_r;
-  block_event_t                    apply_tag_r;
-  logic signed  [  GAIN_SUM_W-1:0] apply_partial_r;
-  logic signed  [  GAIN_SUM_W-1:0] apply_attack_r;
-  logic signed  [INTEGRATOR_W-1:0] apply_integrator_r;
+  logic                                 apply_valid_r;
+  block_event_t                         apply_tag_r;
+  logic signed  [       GAIN_SUM_W-1:0] apply_partial_r;
+  logic signed  [       GAIN_SUM_W-1:0] apply_attack_r;
+  logic signed  [       GAIN_SUM_W-1:0] apply_step_r;
+  logic                                 apply_is_step_r;
+  logic signed  [INTEGRATOR_FULL_W-1:0] apply_integrator_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -426,7 +530,9 @@ module glj_agc
   always_ff @(posedge i_clk) begin
     apply_tag_r        <= loop_tag;
     apply_partial_r    <= GAIN_SUM_W'(gain_old) + GAIN_SUM_W'($signed(kp_product) >>> KP_SHIFT);
-    apply_attack_r     <= GAIN_SUM_W'(gain_old) - GAIN_SUM_W'(i_agc_cfg.attack_step);
+    apply_attack_r     <= GAIN_SUM_W'(gain_old) + GAIN_SUM_W'(attack_change_r);
+    apply_step_r       <= GAIN_SUM_W'(gain_old) + GAIN_SUM_W'(step_error_r);
+    apply_is_step_r    <= step_r;
     apply_integrator_r <= integrator_nxt;
   end
 
@@ -434,8 +540,13 @@ module glj_agc
   logic signed [    GAIN_W-1:0] gain_nxt;
 
   always_comb begin
-    gain_sum = apply_tag_r.attack ? apply_attack_r :
-        apply_partial_r + GAIN_SUM_W'(apply_integrator_r);
+    if (apply_tag_r.attack) begin
+      gain_sum = apply_attack_r;
+    end else if (apply_is_step_r) begin
+      gain_sum = apply_step_r;
+    end else begin
+      gain_sum = apply_partial_r + GAIN_SUM_W'(apply_integrator_r >>> KI_SHIFT);
+    end
     if (gain_sum > GAIN_SUM_W'(i_agc_cfg.gain_max)) begin
       gain_nxt = i_agc_cfg.gain_max;
     end else if (gain_sum < GAIN_SUM_W'(i_agc_cfg.gain_min)) begin
@@ -462,7 +573,7 @@ module glj_agc
           integrator_r[apply_tag_r.addr] <= '0;
         end else begin
           gain_r[apply_tag_r.addr] <= gain_nxt;
-          if (!apply_tag_r.attack) begin
+          if (!apply_tag_r.attack && !apply_is_step_r) begin
             integrator_r[apply_tag_r.addr] <= apply_integrator_r;
           end
         end
@@ -470,8 +581,13 @@ module glj_agc
     end
   end
 
-  assign o_gain      = gain_r;
+  assign o_gain = gain_r;
   assign o_sat_event = sat_event_r;
+
+  assign realign_request = apply_valid_r && !apply_tag_r.clear &&
+      (apply_tag_r.attack || apply_is_step_r) && (apply_tag_r.epoch == epoch_r[apply_tag_r.addr]);
+  assign realign_request_addr = apply_tag_r.addr;
+  assign realign_request_index = apply_tag_r.apply_index;
 
   // ==========================================================================
   // Gain words
@@ -515,6 +631,10 @@ module glj_agc
 
   assign o_gain_taken = gain_taken_r;
 
+  logic unused_clip;
+
+  assign unused_clip = ^apply_tag_r.clip;
+
   logic unused_sideband;
 
   assign unused_sideband = ^{
@@ -538,6 +658,10 @@ module glj_agc
   a_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_head.valid |-> (32'(i_head.sb.ch) < NUM_CHANNELS));
+
+  a_hold_not_block_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (update_info_r.enabled && update_hold_r) |-> !block_end);
 
   a_first_not_block_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -60,6 +60,17 @@ package glj_agc_pkg;
   localparam int KP_SHIFT = 8;
   localparam int KI_SHIFT = 16;
   localparam int INTEGRATOR_W = GAIN_W + 2;
+  localparam int INTEGRATOR_FULL_W = INTEGRATOR_W + KI_SHIFT;
   localparam int GAIN_SUM_W = LOOP_PRODUCT_W - KP_SHIFT + 2;
+
+  // Errors above 2 dB take a full correction and realign the blocks
+  localparam int STEP_LIMIT = 128;
+
+  // Attack margin of 192 S / L, up to 6 dB on a wholly clipped block
+  localparam int CLIP_SHIFT_HIGH = 7;
+  localparam int CLIP_SHIFT_LOW = 6;
+  localparam int CLIP_PRODUCT_W = SAT_COUNT_W + CLIP_SHIFT_HIGH + 1;
+  localparam int CLIP_W = CLIP_PRODUCT_W - BLOCK_LOG2_MIN;
+  localparam int ATTACK_W = ERROR_W + 1;
 
 endpackage

@@ -37,9 +37,15 @@ module tb_agc;
   localparam int SETTLED_BLOCKS = 16;
   localparam int MIN_SETTLED_BLOCKS = 3;
 
-  // Loop trials: block length, KP, KI and how settling is judged. The first
-  // setting is tuned for the 500 us target, the default registers only have
-  // to settle, and random settings are checked word by word alone.
+  // Errors beyond this take a full correction and restart the block
+  localparam int STEP_LIMIT = 128;
+
+  // An attack adds 192 S / L for S full-scale components in the block
+  localparam longint CLIP_SCALE = 192;
+
+  // Loop trials: block length, KP, KI and how settling is judged. The fixed
+  // settings are the recommended gains of their block lengths, and random
+  // settings are checked word by word alone.
   typedef enum int {
     SETTLE_IN_TIME,
     SETTLE_BY_END,
@@ -48,12 +54,12 @@ module tb_agc;
 
   localparam int LOOP_SETTINGS = 3;
   localparam int LOOP_BLOCK_LOG2[LOOP_SETTINGS] = '{8, 10, 9};
-  localparam int LOOP_KP[LOOP_SETTINGS] = '{96, 256, 128};
+  localparam int LOOP_KP[LOOP_SETTINGS] = '{96, 256, 192};
   localparam int LOOP_KI[LOOP_SETTINGS] = '{0, 0, 0};
   localparam settle_rule_e LOOP_RULE[LOOP_SETTINGS] = '{
       SETTLE_IN_TIME,
-      SETTLE_BY_END,
-      SETTLE_BY_END
+      SETTLE_IN_TIME,
+      SETTLE_IN_TIME
   };
 
   typedef enum int {
@@ -376,6 +382,8 @@ module tb_agc;
   longint          model_integrator[NUM_CHANNELS];
   longint          model_gain      [NUM_CHANNELS];
   longint          block_start     [NUM_CHANNELS];
+  bit              restart_pending [NUM_CHANNELS];
+  int              restart_index   [NUM_CHANNELS];
   longint unsigned last_clear      [NUM_CHANNELS];
   word_t           words           [NUM_CHANNELS] [$];
   int              last_delivered  [NUM_CHANNELS];
@@ -467,11 +475,14 @@ module tb_agc;
 
   function automatic void model_sample(int ch, glj_sample_t sample, bit enabled,
                                        longint unsigned cycle_now);
-    word_t  word;
-    block_t block;
-    int     level;
-    longint error;
-    bit     attack;
+    word_t                     word;
+    block_t                    block;
+    int                        level;
+    longint                    error;
+    bit                        attack;
+    bit                        full_step;
+    longint                    attack_error;
+    logic   [GAIN_INDEX_W-1:0] distance;
 
     if (!enabled) begin
       model_running[ch] = 1'b0;
@@ -486,7 +497,21 @@ module tb_agc;
       model_integrator[ch] = 0;
       block_start[ch] = longint'(sample_index[ch]);
       last_clear[ch] = cycle_now + EVENT_LATENCY;
+      restart_pending[ch] = 1'b0;
       new_block_level(ch);
+    end
+
+    // Samples before the apply index of a step are dropped
+    if (restart_pending[ch]) begin
+      distance = GAIN_INDEX_W'(sample_index[ch]) - GAIN_INDEX_W'(restart_index[ch]);
+      if (distance[GAIN_INDEX_W-1]) begin
+        return;
+      end
+      restart_pending[ch] = 1'b0;
+      model_count[ch] = 0;
+      model_sum[ch] = 0;
+      model_sat[ch] = 0;
+      block_start[ch] = longint'(sample_index[ch]);
     end
 
     model_sum[ch] += sample_power(sample);
@@ -504,22 +529,31 @@ module tb_agc;
     blocks[ch].push_back(block);
     block_count++;
 
-    level  = int'($floor(block.level + 0.5));
-    error  = longint'(trial.setpoint) - longint'(level);
+    level = int'($floor(block.level + 0.5));
+    error = longint'(trial.setpoint) - longint'(level);
     attack = model_sat[ch] > int'(trial.sat_limit);
+    full_step = (error > STEP_LIMIT) || (error < -STEP_LIMIT);
     if (attack) begin
-      model_gain[ch] =
-          clamp(model_gain[ch] - longint'(trial.attack_step), trial.gain_min, trial.gain_max);
+      attack_error = error - ((longint'(model_sat[ch]) * CLIP_SCALE) >>> block_log2_used());
+      model_gain[ch] = clamp(
+          model_gain[ch] + ((attack_error < -longint'(trial.attack_step)) ? attack_error :
+                            -longint'(trial.attack_step)),
+          trial.gain_min,
+          trial.gain_max
+      );
       sat_expected.push_back(cycle_now + EVENT_LATENCY + 1);
       attack_count++;
+    end else if (full_step) begin
+      model_gain[ch] = clamp(model_gain[ch] + error, trial.gain_min, trial.gain_max);
     end else begin
+      // The integrator keeps 16 fraction bits
       model_integrator[ch] = clamp(
-          model_integrator[ch] + ((longint'(trial.ki) * error) >>> 16),
-          -(longint'(1) << (INTEGRATOR_W - 1)),
-          (longint'(1) << (INTEGRATOR_W - 1)) - 1
+          model_integrator[ch] + longint'(trial.ki) * error,
+          -(longint'(1) << (INTEGRATOR_W + 15)),
+          (longint'(1) << (INTEGRATOR_W + 15)) - 1
       );
       model_gain[ch] = clamp(
-          model_gain[ch] + ((longint'(trial.kp) * error) >>> 8) + model_integrator[ch],
+          model_gain[ch] + ((longint'(trial.kp) * error) >>> 8) + (model_integrator[ch] >>> 16),
           trial.gain_min,
           trial.gain_max
       );
@@ -527,6 +561,10 @@ module tb_agc;
 
     word.gain = int'(model_gain[ch]);
     word.apply_index = int'((sample_index[ch] + GAIN_LEAD) % GAIN_INDEX_MOD);
+    if (attack || full_step) begin
+      restart_pending[ch] = 1'b1;
+      restart_index[ch]   = word.apply_index;
+    end
     word.formed = cycle_now + EVENT_LATENCY;
     word.delivered = 1'b0;
     word.replaced = 1'b0;
@@ -780,6 +818,7 @@ module tb_agc;
   function automatic void model_reset();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       model_running[ch] = 1'b0;
+      restart_pending[ch] = 1'b0;
       model_gain[ch] = 0;
       model_integrator[ch] = 0;
       last_clear[ch] = 0;
