@@ -373,6 +373,43 @@ table write {gen, segment, seg_unit, r} leaves four clocks after the
 discriminator. The integrators and their tags are flops, and a tag valid bit
 per channel is cleared in reset.
 
+The discriminator slope is about 0.48 per chip of timing error at the default
+spacing, and a rate r moves the chips by 128 r chips per segment. The
+resulting loops are listed below.
+
+.. list-table:: DLL loop at the default spacing
+   :header-rows: 1
+
+   * - DLL_KP, DLL_KI
+     - Natural frequency
+     - Damping
+     - Peak lag at 10 ppm and 0 dB
+   * - 1024, 4096 (reset)
+     - 0.022 rad per segment (52 Hz)
+     - 0.69
+     - 0.056 chip
+   * - 256, 200
+     - 0.0048 rad per segment (11 Hz)
+     - 0.78
+     - 0.23 chip, for about 20 ms
+   * - 2048, 16384
+     - 0.043 rad per segment (103 Hz)
+     - 0.69
+     - 0.034 chip
+
+At 10 ppm the integrator must reach 2 x 10^-5 sample per chip (335 LSB of
+the rate), and the discriminator is linear only within the half-spacing. With
+gains of 256 and 200 the loop stays outside that range for tens of
+milliseconds. The coherent residual of the record removes such a lag on long
+codes, but not on a truncated short period, whose correlation differs from
+the one DISC_GAIN assumes. The reset gains were raised for that reason.
+
+Wider loops shorten the lag further but follow the noise more closely. With
+DLL_KP = 2048 the design and the model part by up to 11 NCO units on the
+two-ray records at -17 dB, because the CORDIC magnitudes may differ by one
+LSB and the proportional path turns that into a rate step. The tolerance of
+the record comparison is 8.7 units, so the reset gains stay at 1024 and 4096.
+
 7. Implementation
 =================
 

@@ -16,8 +16,12 @@ ACC_SIM_open := $(ACC_ROOT)/obj_open/sim
 ACC_PARAMS_default :=
 ACC_PARAMS_open := -GACQ_EN=0 -GFLL_EN=0
 
+# Plusargs for every run, for example ACC_PLUSARGS="+dll_kp=1024 +dll_ki=4096"
+ACC_PLUSARGS ?=
+
 ACC_RUN = python3 dv/accuracy/accuracy.py $(1) --sim-default $(ACC_SIM_default) \
-  --sim-open $(ACC_SIM_open) --out $(ACC_ROOT) --jobs $(ACC_JOBS) --seed $(ACC_SEED)
+  --sim-open $(ACC_SIM_open) --out $(ACC_ROOT) --jobs $(ACC_JOBS) --seed $(ACC_SEED) \
+  $(foreach plusarg,$(ACC_PLUSARGS),--plusarg $(plusarg))
 
 .PHONY: uc1 uc1_open uc2 uc4 corners check_model accuracy acc-build-default acc-build-open
 

@@ -88,12 +88,12 @@ def plan(target):
     raise SystemExit(f"no accuracy target {target}")
 
 
-def execute(run, sims, out_dir, seed):
+def execute(run, sims, out_dir, seed, plusargs=()):
     log = out_dir / f"{run.name}.log"
     out = out_dir / f"{run.name}.out"
     command = [str(sims[run.build]), f"+test={run.test}", f"+testname={run.name}", f"+seed={seed}",
                f"+verilator+seed+{seed}", f"+first={run.first}", f"+count={run.count}",
-               f"+cycles={run.cycles}", f"+log={log}"] + run.extra
+               f"+cycles={run.cycles}", f"+log={log}"] + run.extra + list(plusargs)
     try:
         with open(out, "w") as handle:
             status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=RUN_TIMEOUT_S,
@@ -424,6 +424,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--evaluate-only", action="store_true")
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="extra plusarg for every run, for example +dll_kp=2048")
     args = parser.parse_args()
 
     out_dir = args.out / args.target
@@ -441,7 +443,7 @@ def main():
             if any(run.build == name for run in runs) and not path.exists():
                 raise SystemExit(f"FAIL {args.target}: no simulator {path}")
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            runs = list(pool.map(lambda run: execute(run, sims, out_dir, args.seed), runs))
+            runs = list(pool.map(lambda run: execute(run, sims, out_dir, args.seed, args.plusarg), runs))
 
     verdict = evaluate(args.target, runs, out_dir)
     for line in verdict.lines:

@@ -61,6 +61,9 @@ class glj_acc_tests extends glj_top_tests;
   localparam real AGC_LEVEL_SPREAD_DB = 5.0;
   localparam int unsigned AGC_INTERVAL_N = 32;
 
+  // Recommended AGC_KP for block lengths 2^7 to 2^10, AGC_KI zero
+  localparam int unsigned AGC_KP_BY_BLOCK[4] = '{64, 96, 192, 256};
+
   glj_acc_capture capture;
   int log_file;
   int unsigned run_seed;
@@ -109,10 +112,15 @@ class glj_acc_tests extends glj_top_tests;
   endfunction
 
   task loop_setup(int unsigned segments, int unsigned lock_threshold);
+    int unsigned gain;
     env.write(REG_INTERVAL_N, segments);
     env.write(REG_LOCK_THRESHOLD, lock_threshold);
     env.write(REG_LOCK_CFG, (RUN_PULLIN_LIMIT << 16) | (RUN_LOCK_TRACK << 8) | RUN_LOCK_MAX);
     interval_n = segments;
+
+    // DLL gains for loop studies
+    if ($value$plusargs("dll_kp=%d", gain)) env.write(REG_DLL_KP, gain);
+    if ($value$plusargs("dll_ki=%d", gain)) env.write(REG_DLL_KI, gain);
   endtask
 
   // Draw of one trial, the same for a trial number and seed in any run
@@ -437,6 +445,8 @@ class glj_acc_tests extends glj_top_tests;
     intervals = 0;
     loop_setup(AGC_INTERVAL_N, RST_LOCK_THRESHOLD);
     env.write(REG_AGC_CFG, block_log2);
+    if (block_log2 >= 7 && block_log2 <= 10)
+      env.write(REG_AGC_GAINS, AGC_KP_BY_BLOCK[block_log2-7]);
     channels = run_mask(trial_count);
     for (int ch = 0; ch < int'(trial_count); ch++) begin
       prepare(ch, int'(first_trial) + ch);
