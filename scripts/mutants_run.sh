@@ -27,7 +27,7 @@ run_one() {
     printf '%s\tgone\t%s\n' "$id" "line no longer holds the old text" > "$root/$id.result"
     return
   fi
-  make --no-print-directory -C "$copy" "test-result-$test" TEST_ROOT=build/test > /dev/null 2>&1
+  make --no-print-directory -C "$copy" "test-result-$test" TEST_ROOT=build/test COVERAGE=0 > /dev/null 2>&1
   local result
   result=$(head -n1 "$copy/build/test/$test/result" 2>/dev/null || echo "FAIL $test: no result")
   local verdict
@@ -38,6 +38,14 @@ run_one() {
     "FAIL $test"*) verdict=killed ;;
     *) verdict=survived ;;
   esac
+
+  # A survivor with an eqy proof in formal/eqy is handled once the proof passes
+  if [[ $verdict == survived ]] && compgen -G "formal/eqy/${id}[._]*eqy" > /dev/null; then
+    local proof
+    proof=$(MUTANT_ROOT=$root scripts/mutants_eqy.sh "$id")
+    [[ $proof == "PASS eqy_$id" ]] && verdict=proved
+    result="$result; $proof"
+  fi
   printf '%s\t%s\t%s\n' "$id" "$verdict" "$result" > "$root/$id.result"
   rm -rf "$copy"
 }
@@ -50,6 +58,7 @@ grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit kind file l
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
 
 killed=0
+proved=0
 survived=0
 waived=0
 listed=0
@@ -58,6 +67,7 @@ for result in "$root"/*.result; do
   IFS=$'\t' read -r id verdict detail < "$result"
   case $verdict in
     killed) killed=$((killed + 1)) ;;
+    proved) proved=$((proved + 1)) ;;
     *)
       if [[ -f $waivers ]] && grep -q "^$id[[:space:]]" "$waivers"; then
         waived=$((waived + 1))
@@ -74,5 +84,5 @@ for result in "$root"/*.result; do
 done
 
 printf '%s\n' "${lines[@]}" | tee "$root/summary.txt"
-echo "mutants: $killed killed, $survived not killed, $waived waived, $listed known issues" | tee -a "$root/summary.txt"
+echo "mutants: $killed killed, $proved proved equivalent, $survived not killed, $waived waived, $listed known issues" | tee -a "$root/summary.txt"
 [[ $survived -eq 0 && $waived -le 2 ]]
