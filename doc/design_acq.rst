@@ -162,8 +162,8 @@ clocks.
 2.2 Hypotheses and batches
 --------------------------
 
-Hypothesis h, for h = 0 to 2W - 1, is the absolute code phase at S0 in
-half-chips
+Hypothesis h, for h = 0 to 2W - 1, is the replica half-chip that meets the
+sample at S0,
 
    Delta(h) = (2 ``offset`` + h0 + h) mod 2P.
 
@@ -260,11 +260,14 @@ ordinary final energy is below 2^31 and a straddle one below 2^32, so the
 --------------------------
 
 The final energies arrive as one pair per clock: ordinary cell h and the
-straddle cell between h and h + 1. Ordinary cell h is at position 2 Delta(h)
-and the straddle cell at 2 Delta(h) + 1, both modulo 4P. Every cell in the
-window is added to the noise sum (saturating at 2^44 - 1) and counted. The
-count is 4W minus the number of batches, because the cell pair that spans two
-batches has no straddle.
+straddle cell between h and h + 1. Ordinary cell h is at position
+2 Delta(h) - 1 and the straddle cell at 2 Delta(h), both modulo 4P. The
+replica holds each chip for two samples, so hypothesis h matches best a pilot
+whose chip peaks between those samples, a quarter-chip before Delta(h) / 2.
+The positions are therefore code phases at S0 as the interface defines them.
+Every cell in the window is added to the noise sum (saturating at 2^44 - 1)
+and counted. The count is 4W minus the number of batches, because the cell
+pair that spans two batches has no straddle.
 
 The two cells of a pair are a quarter chip apart, so only the larger of them
 is offered to the peak list, the ordinary cell on a tie. The list then
@@ -293,7 +296,8 @@ After the last pair the decision is
 with E_0 the energy of ``peaks[0]``. Both sides stay below 2^60 and are
 formed from five 16 x 16 multipliers and split compares over six clocks. The
 zero test keeps an all-zero capture from being reported as a detection. The
-positions are formed as 2 B_0 + u with one conditional subtraction of 4P.
+positions are formed as 2 B_0 + u - 1 modulo 4P. A sum of zero gives 4P - 1
+and a sum above 4P has 4P + 1 taken off.
 
 2.7 STOP
 --------
@@ -457,15 +461,19 @@ stale generation, inactive or not in acquire. It connects the real
 ``glj_jump`` through a priority arbiter with a second requester, which makes
 the replica's jumps wait. The pilot is a code-modulated QPSK signal with a
 small carrier offset and Gaussian noise, optionally a quarter chip between two
-hypotheses.
+hypotheses. A pilot chip held on half-chips 2c and 2c + 1 has its pulse
+centred between them, so the pilot placed on hypothesis h has code phase
+Delta(h) / 2 - 1/4 chip, and a quarter-chip more with the offset.
 
 An integer model written from section 2 quantises the captured samples,
 correlates every cell and dwell, and forms the final energies, the list, the
 noise sum, the count and the decision. Every capture word, every final
 energy of every cell and every result field must match exactly, and the
 result must leave within n x ``ACQ_BATCH_CLOCKS`` of the last captured
-sample. For a strong pilot the model's largest peak must lie within one chip
-of the pilot. The tests are listed below.
+sample. For a strong pilot on a hypothesis the model's largest peak must lie
+exactly at the pilot's code phase. A pilot between two hypotheses is allowed
+one quarter-chip, because its straddle cell is missing at a batch or window
+edge. The tests are listed below.
 
 .. list-table:: Tests (``make test-<name>``)
    :header-rows: 1

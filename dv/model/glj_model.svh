@@ -52,6 +52,9 @@ class glj_model;
     globals[REG_AGC_GAINS] = RST_AGC_GAINS;
     globals[REG_AGC_SAT] = RST_AGC_SAT;
     globals[REG_AGC_LIMITS] = RST_AGC_LIMITS;
+    globals[REG_ACQ_CFG] = RST_ACQ_CFG;
+    globals[REG_ACQ_THRESHOLD] = RST_ACQ_THRESHOLD;
+    globals[REG_ACQ_TIMEOUT] = RST_ACQ_TIMEOUT;
     for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
       foreach (bank[ch][w]) bank[ch][w] = 0;
       bank[ch][CH_CODE/4] = RST_CH_CODE;
@@ -95,6 +98,15 @@ class glj_model;
     return cfg;
   endfunction
 
+  function acq_cfg_t acq_cfg();
+    acq_cfg_t cfg;
+    cfg.retries = globals[REG_ACQ_CFG] & MASK_RETRIES;
+    cfg.auto_reacquire = globals[REG_ACQ_CFG][ACQ_AUTO_BIT];
+    cfg.threshold = globals[REG_ACQ_THRESHOLD] & MASK_HALF;
+    cfg.setpoint = globals[REG_AGC_SETPOINT] & MASK_HALF;
+    return cfg;
+  endfunction
+
   function chan_cfg_t chan_cfg(int ch);
     chan_cfg_t cfg;
     cfg.poly_i = bank[ch][CH_POLY_I/4];
@@ -129,6 +141,21 @@ class glj_model;
     return 1;
   endfunction
 
+  function bit window_valid(int ch);
+    int unsigned window;
+    int unsigned period;
+    window = bank[ch][CH_ACQ_WINDOW/4];
+    period = bank[ch][CH_PERIOD/4];
+    return window >= 1 && window <= WINDOW_MAX && window <= period;
+  endfunction
+
+  // A loss re-acquires with AUTO_REACQUIRE and a valid configuration and window
+  function void update_reacquire(int ch);
+    chan[ch].reacquire = acq_en && globals[REG_ACQ_CFG][ACQ_AUTO_BIT] && config_valid(ch) &&
+        window_valid(ch);
+    chan[ch].acq_window = bank[ch][CH_ACQ_WINDOW/4];
+  endfunction
+
   // ==========================================================================
   // Address decode
   // ==========================================================================
@@ -136,6 +163,8 @@ class glj_model;
   function bit global_rw(int unsigned offset, output int unsigned mask);
     case (offset)
       REG_IRQ_ENABLE: mask = MASK_IRQ;
+      REG_ACQ_CFG: mask = MASK_ACQ_CFG;
+      REG_ACQ_THRESHOLD, REG_ACQ_TIMEOUT: mask = MASK_HALF;
       REG_INTERVAL_N: mask = MASK_BYTE;
       REG_DLL_KP, REG_DLL_KI, REG_FLL_KP_PULLIN, REG_FLL_KI_PULLIN, REG_FLL_KP_TRACK,
       REG_FLL_KI_TRACK, REG_DISC_GAIN, REG_LOCK_THRESHOLD, REG_AGC_SETPOINT:
@@ -162,7 +191,7 @@ class glj_model;
     if (addr < BANK_BASE) return 0;
     ch = int'((addr - BANK_BASE) / BANK_STRIDE);
     offset = (addr - BANK_BASE) % BANK_STRIDE;
-    return ch < num_channels && offset <= CH_AGC_COUNTS;
+    return ch < num_channels && offset <= CH_ACQ_WINDOW;
   endfunction
 
   function int unsigned channel_mask(int unsigned offset);
@@ -171,6 +200,7 @@ class glj_model;
       CH_CODE: return MASK_CODE;
       CH_NCO_FREQ, CH_START_INDEX: return '1;
       CH_START_FRAC: return MASK_FRAC;
+      CH_ACQ_WINDOW: return MASK_WINDOW;
       default: return 0;
     endcase
   endfunction
@@ -194,6 +224,13 @@ class glj_model;
       if (!global_rw(addr, mask)) return 1;
       if (addr == REG_AGC_ENABLE) agc_enable_write(data & mask);
       globals[addr] = data & mask;
+      if (addr == REG_ACQ_CFG) begin
+        for (int channel = 0; channel < num_channels; channel++) begin
+          if (chan[channel].state != ST_IDLE && chan[channel].state != ST_LOST) begin
+            update_reacquire(channel);
+          end
+        end
+      end
       return 0;
     end
     if (!channel_decode(addr, ch, offset)) return 1;
@@ -282,10 +319,14 @@ class glj_model;
         if (!(state == ST_IDLE || state == ST_LOST)) return 1;
         if (!config_valid(ch)) return 1;
         chan[ch].start_at(chan_cfg(ch), loop_cfg());
+        update_reacquire(ch);
       end
-      // Refused in every build of this release
       CMD_START_ACQ: begin
-        return 1;
+        if (!acq_en) return 1;
+        if (!(state == ST_IDLE || state == ST_LOST)) return 1;
+        if (!config_valid(ch) || !window_valid(ch)) return 1;
+        chan[ch].start_acq(chan_cfg(ch), loop_cfg(), bank[ch][CH_ACQ_WINDOW/4]);
+        update_reacquire(ch);
       end
       default: begin
         if (state == ST_IDLE) return 1;
@@ -344,6 +385,29 @@ class glj_model;
     int unsigned next_index[MAX_CHANNELS];
     for (int ch = 0; ch < MAX_CHANNELS; ch++) next_index[ch] = chan[ch].next_index;
     gain_stream.clock(ready, next_index);
+  endfunction
+
+  // ==========================================================================
+  // Acquisition
+  // ==========================================================================
+
+  // Expected record for the design's acquisition record, or null when the
+  // channel is not searching
+  function glj_exp_record acq_record(int ch, int gen, acq_seen_t seen, output string problem);
+    glj_exp_record rec;
+    problem = "";
+    if (chan[ch].state != ST_ACQUIRE || int'(chan[ch].gen) != gen) return null;
+    rec = chan[ch].acq_expect(seen, acq_cfg(), problem);
+    chan[ch].records.push_back(rec);
+    return rec;
+  endfunction
+
+  function void acq_outcome(int ch, acq_seen_t seen);
+    chan[ch].acq_outcome(seen, acq_cfg());
+  endfunction
+
+  function void gain_taken(int ch, int unsigned next_index);
+    chan[ch].gain_word_taken(next_index);
   endfunction
 
   function int unsigned close_calls();

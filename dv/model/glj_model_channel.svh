@@ -12,6 +12,9 @@ class glj_model_channel;
   int unsigned lock_count;
   bit irq_start_refused;
   bit irq_lock_lost;
+  bit irq_acq_done;
+  bit irq_acq_failed;
+  bit irq_capture_aborted;
 
   // Arm window in samples of the channel, covers the jump and the head latency
   int unsigned arm_window;
@@ -33,6 +36,41 @@ class glj_model_channel;
 
   bit trace;
   seg_trace_t trace_log[$];
+
+  // ==========================================================================
+  // Acquisition state
+  // ==========================================================================
+
+  localparam int RING_BITS = 19;
+  localparam int RING_SIZE = 1 << RING_BITS;
+  localparam int GAIN_HISTORY = 4096;
+
+  // Every sample of the channel since the first acquisition, by index
+  // Bound of the start latency, as for the arm of START_AT
+  localparam int ORIGIN_LAG = 70;
+  localparam int GAIN_MARGIN = 16;
+  int ring_i[];
+  int ring_q[];
+  int unsigned ring_start;
+
+  // Window and retry settings of the run, and whether a loss re-acquires
+  int unsigned acq_window;
+  int unsigned acq_offset;
+  bit reacquire;
+
+  // S_A is taken from the design's started event, which names the sample
+  bit acq_origin_known;
+  bit acq_origin_check;
+  int unsigned acq_origin;
+  int unsigned acq_command_index;
+  int unsigned acq_attempt;
+  bit abort_allowed;
+  int unsigned last_capture;
+  bit last_capture_valid;
+  int unsigned acq_records;
+
+  // Next index of the channel at every gain word taken
+  int unsigned gain_taken[$];
 
   // Margin reports for decisions taken close to a threshold
   int unsigned close_calls;
@@ -109,6 +147,15 @@ class glj_model_channel;
     pending_samples.delete();
     irq_start_refused = 0;
     irq_lock_lost = 0;
+    irq_acq_done = 0;
+    irq_acq_failed = 0;
+    irq_capture_aborted = 0;
+    acq_origin_known = 0;
+    acq_attempt = 0;
+    acq_records = 0;
+    ring_i.delete();
+    ring_q.delete();
+    gain_taken.delete();
     agc.disable_loop();
     records.delete();
     run_close_calls = close_calls;
@@ -162,6 +209,7 @@ class glj_model_channel;
     int unsigned distance;
     cfg = chan_cfg;
     loop = loop_cfg;
+    acq_offset = cfg.start_chip;
     gen = (gen + 1) % 16;
     state = ST_STARTING;
     armed = 1;
@@ -184,12 +232,197 @@ class glj_model_channel;
     armed = 0;
     arm_pending = 0;
     pending_samples.delete();
+    acq_origin_known = 0;
     status_restart();
   endfunction
 
   function void note_close_call(string text);
     close_calls++;
     close_call_log.push_back($sformatf("ch %0d gen %0d: %s", ch, gen, text));
+  endfunction
+
+  // ==========================================================================
+  // Acquisition
+  // ==========================================================================
+
+  function void start_acq(chan_cfg_t chan_cfg, loop_cfg_t loop_cfg, int unsigned window);
+    cfg = chan_cfg;
+    loop = loop_cfg;
+    acq_window = window;
+    acq_offset = cfg.start_chip;
+    acquire(1);
+  endfunction
+
+  // Entry to acquire, by command or as a re-acquisition after a loss
+  function void acquire(bit by_command);
+    glj_exp_record rec;
+    if (ring_i.size() == 0) begin
+      ring_i = new[RING_SIZE];
+      ring_q = new[RING_SIZE];
+      ring_start = next_index;
+    end
+    cfg.start_chip = acq_offset;
+    gen = (gen + 1) % 16;
+    state = ST_ACQUIRE;
+    lock_count = 0;
+    armed = 0;
+    arm_pending = 0;
+    pending_samples.delete();
+    acq_origin_known = 0;
+    acq_origin_check = by_command;
+    acq_command_index = next_index;
+    acq_attempt = 0;
+    last_capture_valid = 0;
+    run_close_calls = close_calls;
+    rec = new_event(EV_STARTED, next_index, 0);
+    rec.index_care = 0;
+    records.push_back(rec);
+    status_restart();
+  endfunction
+
+  // S_A as the design's started event gives it
+  function string set_origin(int unsigned index);
+    acq_origin_known = 1;
+    acq_origin = index;
+    if (acq_origin_check && index + 1 - acq_command_index > ORIGIN_LAG + 1) begin
+      return $sformatf("acquisition starts at index %0d, command at index %0d", index,
+                       acq_command_index);
+    end
+    if (!sample_kept(index) && index != next_index) begin
+      return $sformatf("acquisition starts at index %0d, next index %0d", index, next_index);
+    end
+    return "";
+  endfunction
+
+  function bit sample_kept(int unsigned index);
+    if (ring_i.size() == 0) return 0;
+    return index - ring_start < next_index - ring_start && next_index - index <= RING_SIZE;
+  endfunction
+
+  function void gain_word_taken(int unsigned index);
+    gain_taken.push_back(index);
+    if (gain_taken.size() > GAIN_HISTORY) void'(gain_taken.pop_front());
+  endfunction
+
+  // Gain word taken during the capture, and whether that is certain
+  function void gain_during(int unsigned capture_index, output bit seen, output bit care);
+    int offset;
+    bit border;
+    seen   = 0;
+    border = 0;
+    foreach (gain_taken[k]) begin
+      offset = int'(gain_taken[k] - capture_index);
+      if (offset > GAIN_MARGIN && offset < CAPTURE_SAMPLES - GAIN_MARGIN) seen = 1;
+      else if (offset > -GAIN_MARGIN && offset < CAPTURE_SAMPLES + GAIN_MARGIN) border = 1;
+    end
+    care = seen || !border;
+  endfunction
+
+  // Expected record of the attempt whose capture the design started at S0
+  function glj_exp_record acq_expect(acq_seen_t seen, acq_cfg_t acq_cfg, output string problem);
+    glj_exp_record rec;
+    glj_model_acq  search;
+    int unsigned   capture;
+    int unsigned   at;
+    problem = "";
+    capture = seen.capture_index;
+    rec = new_event(EV_STARTED, capture, 0);
+    rec.kind = KIND_ACQ;
+    rec.attempt = acq_attempt;
+    rec.capture_index = capture;
+    rec.half_chip = (capture - acq_origin) % (2 * cfg.period);
+    rec.acq_aborted = abort_allowed && seen.aborted;
+    rec.acq_detected = 0;
+    gain_during(capture, rec.gain_change, rec.gain_change_care);
+    rec.search = null;
+
+    if (!acq_origin_known) problem = "acquisition record before its started event";
+    else if (capture - acq_origin >= 32'h8000_0000) problem = "capture before the start index";
+    else if (last_capture_valid && capture - last_capture < CAPTURE_SAMPLES) begin
+      problem = $sformatf("capture at %0d overlaps the previous one at %0d", capture, last_capture);
+    end
+    if (problem != "" || rec.acq_aborted) return rec;
+
+    for (int m = 0; m < CAPTURE_SAMPLES; m++) begin
+      if (!sample_kept(capture + 32'(m))) begin
+        problem = $sformatf("capture sample %0d not held by the model", capture + 32'(m));
+        return rec;
+      end
+    end
+    search = new();
+    search.period = cfg.period;
+    search.window = acq_window;
+    search.offset = acq_offset;
+    search.start_index = acq_origin;
+    search.capture_index = capture;
+    search.half_chip = rec.half_chip;
+    search.shift = glj_model_acq::shift_of(int'(acq_cfg.setpoint));
+    search.threshold = acq_cfg.threshold;
+    search.nco_freq = cfg.nco_freq;
+    for (int m = 0; m < CAPTURE_SAMPLES; m++) begin
+      at = capture + 32'(m);
+      search.raw_i[m] = ring_i[at[RING_BITS-1:0]];
+      search.raw_q[m] = ring_q[at[RING_BITS-1:0]];
+    end
+    code.configure(cfg);
+    search.run(code);
+    rec.search = search;
+    return rec;
+  endfunction
+
+  // Outcome of the attempt as the design reported it
+  function void acq_outcome(acq_seen_t seen, acq_cfg_t acq_cfg);
+    acq_records++;
+    last_capture = seen.capture_index;
+    last_capture_valid = !seen.aborted;
+    if (seen.detected && !seen.aborted) begin
+      irq_acq_done = 1;
+      handoff(seen.capture_index, seen.position[0]);
+      return;
+    end
+    if (seen.aborted) irq_capture_aborted = 1;
+    if (acq_attempt < acq_cfg.retries) begin
+      acq_attempt++;
+      return;
+    end
+    gen = (gen + 1) % 16;
+    state = ST_LOST;
+    irq_acq_failed = 1;
+    status_restart();
+    if (reacquire) acquire(0);
+  endfunction
+
+  // Start as by START_AT at S = S0 + L_H(W) and the peak's phase carried to S
+  function void handoff(int unsigned capture, int unsigned position);
+    longint unsigned lead;
+    int unsigned quarter;
+    int unsigned index_now;
+    lead = longint'(glj_model_acq::handoff_lead(acq_window));
+    quarter = 32'((longint'(position) + 2 * lead) % (4 * longint'(cfg.period)));
+    cfg.start_index = capture + 32'(lead);
+    cfg.start_chip = quarter / 4;
+    cfg.start_frac = (quarter % 4) * FRAC_UNIT;
+    state = ST_STARTING;
+    armed = 1;
+    arm_refuse = 0;
+    arm_ambiguous = 0;
+    status_restart();
+
+    // Start index already passed in the model: run the kept samples from it
+    if (next_index - cfg.start_index - 1 < 32'h8000_0000) begin
+      index_now  = next_index;
+      next_index = cfg.start_index + 1;
+      begin_run();
+      for (int unsigned index = cfg.start_index; index != index_now; index++) begin
+        next_index = index + 1;
+        if (state == ST_PULLIN || state == ST_TRACK) begin
+          run_sample(c_make(real'(ring_i[index[RING_BITS-1:0]]), real'(ring_q[index[RING_BITS-1:0]])
+                     ));
+        end
+      end
+      next_index = index_now;
+      status_restart();
+    end
   endfunction
 
   // ==========================================================================
@@ -221,6 +454,10 @@ class glj_model_channel;
     index = next_index;
     next_index++;
     agc.sample(index, i, q, agc_cfg);
+    if (ring_i.size() != 0) begin
+      ring_i[index[RING_BITS-1:0]] = i;
+      ring_q[index[RING_BITS-1:0]] = q;
+    end
 
     if (state == ST_STARTING && armed) begin
       if (arm_refuse) begin
@@ -495,7 +732,7 @@ class glj_model_channel;
     unwrap_w = unwrap_w + residual / 8.0;
 
     // Lock count
-    good = mag_prompt >= real'(loop.lock_threshold);
+    good = $floor(mag_prompt + 0.5) >= real'(loop.lock_threshold);
     if (abs_real(mag_prompt - real'(loop.lock_threshold)) < mag_tolerance(mag_prompt)) begin
       note_close_call($sformatf("segment %0d prompt %f at threshold", seg, mag_prompt));
     end
@@ -605,6 +842,7 @@ class glj_model_channel;
     gen = (gen + 1) % 16;
     state = ST_LOST;
     irq_lock_lost = 1;
+    if (reacquire) acquire(0);
   endfunction
 
   // ==========================================================================

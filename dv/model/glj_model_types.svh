@@ -31,6 +31,9 @@ localparam int unsigned REG_AGC_CFG = 32'h058;
 localparam int unsigned REG_AGC_GAINS = 32'h05C;
 localparam int unsigned REG_AGC_SAT = 32'h060;
 localparam int unsigned REG_AGC_LIMITS = 32'h064;
+localparam int unsigned REG_ACQ_CFG = 32'h070;
+localparam int unsigned REG_ACQ_THRESHOLD = 32'h074;
+localparam int unsigned REG_ACQ_TIMEOUT = 32'h078;
 localparam int unsigned GLOBAL_LAST = 32'h0FC;
 
 localparam int unsigned BANK_BASE = 32'h800;
@@ -50,6 +53,7 @@ localparam int unsigned CH_START_FRAC = 32'h2C;
 localparam int unsigned CH_SAMPLE_INDEX = 32'h30;
 localparam int unsigned CH_AGC_GAIN = 32'h34;
 localparam int unsigned CH_AGC_COUNTS = 32'h38;
+localparam int unsigned CH_ACQ_WINDOW = 32'h3C;
 localparam int unsigned BANK_WORDS = 16;
 
 localparam int unsigned ID_VALUE = 32'h474C_4A50;
@@ -61,8 +65,8 @@ localparam int unsigned CMD_STOP = 32'h4;
 
 // Reset values
 localparam int unsigned RST_INTERVAL_N = 150;
-localparam int unsigned RST_DLL_KP = 256;
-localparam int unsigned RST_DLL_KI = 200;
+localparam int unsigned RST_DLL_KP = 1024;
+localparam int unsigned RST_DLL_KI = 4096;
 localparam int unsigned RST_FLL_KP_PULLIN = 4096;
 localparam int unsigned RST_FLL_KI_PULLIN = 4096;
 localparam int unsigned RST_FLL_KP_TRACK = 32768;
@@ -76,6 +80,9 @@ localparam int unsigned RST_AGC_CFG = 32'h0000_0008;
 localparam int unsigned RST_AGC_GAINS = 32'h0000_0060;
 localparam int unsigned RST_AGC_SAT = 32'h00C0_0010;
 localparam int unsigned RST_AGC_LIMITS = 32'h7FFF_8000;
+localparam int unsigned RST_ACQ_CFG = 32'h0000_0002;
+localparam int unsigned RST_ACQ_THRESHOLD = 32'h0000_2940;
+localparam int unsigned RST_ACQ_TIMEOUT = 32'h0000_FFFF;
 localparam int unsigned RST_CH_CODE = 32'h0000_0800;
 localparam int unsigned RST_SPACING = 8;
 
@@ -87,6 +94,10 @@ localparam int unsigned MASK_HALF = 32'h0000_FFFF;
 localparam int unsigned MASK_BYTE = 32'h0000_00FF;
 localparam int unsigned MASK_NIBBLE = 32'h0000_000F;
 localparam int unsigned MASK_IRQ = 32'h0000_00FF;
+localparam int unsigned MASK_ACQ_CFG = 32'h0000_010F;
+localparam int unsigned MASK_WINDOW = 32'h0000_1FFF;
+localparam int unsigned MASK_RETRIES = 32'h0000_000F;
+localparam int ACQ_AUTO_BIT = 8;
 
 // ============================================================================
 // Specification constants
@@ -113,6 +124,24 @@ localparam real HALF_BAND[4] = '{39739.0, -8869.0, 2222.0, -324.0};
 localparam real QUIET_LEVEL = 16384.0;
 localparam int FULL_SCALE_POS = 32767;
 localparam int FULL_SCALE_NEG = -32768;
+
+// Acquisition
+localparam int CAPTURE_SAMPLES = 8192;
+localparam int COHERENT_SAMPLES = 512;
+localparam int NONCOHERENT_BLOCKS = 16;
+localparam int BATCH_HYPOTHESES = 256;
+localparam int HANDOFF_BATCH_SAMPLES = 8704;
+localparam int HANDOFF_TAIL_SAMPLES = 512;
+localparam int WINDOW_MAX = 4096;
+localparam int ACQ_PEAKS = 4;
+localparam int QUANT_MIN = -8;
+localparam int QUANT_MAX = 7;
+localparam int SHIFT_MAX = 15;
+localparam real SHIFT_STEP = 385.318;
+localparam real SHIFT_BIAS = 1.5;
+localparam real STRADDLE_WEIGHT = 19.0 / 64.0;
+localparam real THRESHOLD_UNIT = 4096.0;
+localparam int unsigned FRAC_UNIT = 16384;
 
 // ============================================================================
 // Comparison tolerances
@@ -147,7 +176,8 @@ typedef enum int {
 
 typedef enum int {
   KIND_TRACK = 1,
-  KIND_EVENT = 2
+  KIND_EVENT = 2,
+  KIND_ACQ   = 3
 } rec_kind_e;
 
 typedef enum int {
@@ -164,6 +194,9 @@ localparam int IRQ_LOCK_LOST = 1;
 localparam int IRQ_REC_DROPPED = 2;
 localparam int IRQ_GAIN_LATE = 3;
 localparam int IRQ_SATURATION = 4;
+localparam int IRQ_ACQ_DONE = 5;
+localparam int IRQ_ACQ_FAILED = 6;
+localparam int IRQ_CAPTURE_ABORTED = 7;
 localparam int unsigned IRQ_PREDICTED = (32'd1 << IRQ_START_REFUSED) | (32'd1 << IRQ_LOCK_LOST);
 
 // Earlier CH_STATUS value that a read may still return
@@ -334,9 +367,32 @@ typedef struct {
   int unsigned start_frac;
 } chan_cfg_t;
 
+typedef struct {
+  int unsigned retries;
+  bit auto_reacquire;
+  int unsigned threshold;
+  int unsigned setpoint;
+} acq_cfg_t;
+
+// Acquisition record fields as the design wrote them
+typedef struct {
+  bit detected;
+  bit aborted;
+  bit gain_change;
+  int unsigned attempt;
+  longint unsigned noise_sum;
+  int unsigned capture_index;
+  int unsigned half_chip;
+  longint unsigned energy[ACQ_PEAKS];
+  int unsigned position[ACQ_PEAKS];
+  int unsigned cells;
+} acq_seen_t;
+
 // ============================================================================
 // Expected record
 // ============================================================================
+
+typedef class glj_model_acq;
 
 class glj_exp_record;
   rec_kind_e kind;
@@ -371,7 +427,31 @@ class glj_exp_record;
   real rho;
   real mean_offset;
 
+  // Acquisition, with the search that the design's capture index selects
+  bit acq_detected;
+  bit acq_aborted;
+  bit gain_change;
+  bit gain_change_care;
+  int unsigned attempt;
+  int unsigned capture_index;
+  int unsigned half_chip;
+  glj_model_acq search;
+
   function string describe();
+    if (kind == KIND_ACQ) begin
+      return $sformatf(
+          "acquisition ch %0d gen %0d attempt %0d detected %0d aborted %0d gain change %0d S0 %0d h0 %0d%s",
+          ch,
+          gen,
+          attempt,
+          acq_detected,
+          acq_aborted,
+          gain_change,
+          capture_index,
+          half_chip,
+          (search != null) ? search.describe() : ""
+      );
+    end
     if (kind == KIND_EVENT) begin
       return $sformatf("event ch %0d gen %0d code %0d index %0d seg %0d", ch, gen, event_code,
                        index, segment);
@@ -425,7 +505,9 @@ class glj_agc_block;
   real level;
   real error;
   int unsigned full_scale;
+  int unsigned length;
   bit attack;
+  bit step;
   bit level_care;
   int unsigned kp;
   int unsigned ki;

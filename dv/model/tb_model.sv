@@ -327,6 +327,8 @@ module tb_model;
     write(m, REG_INTERVAL_N, 4);
     write(m, REG_LOCK_CFG, 32'h0400_0440);
     write(m, REG_DLL_KP, dll_kp);
+    // The limits below were set with this integrator gain
+    write(m, REG_DLL_KI, 200);
     program_code(m, 3, period);
     m.chan[3].trace = $test$plusargs("trace");
     src = new_source(period);
@@ -440,6 +442,8 @@ module tb_model;
     int i_value;
     int q_value;
     real setpoint;
+    int step_block;
+    int unsigned gap;
     m = new(32, 1, 1);
     src = new_source(511);
     src.amplitude = 300.0;
@@ -460,22 +464,102 @@ module tb_model;
         seen++;
       end
     end
+    // Block holding the level step, and realignment after attack and step blocks
+    step_block = 0;
+    while (m.chan[2].agc.blocks[step_block].last_index < 30 * 1024) step_block++;
+    for (int b = 1; b < m.chan[2].agc.blocks.size(); b++) begin
+      block = m.chan[2].agc.blocks[b-1];
+      gap   = (block.attack || block.step) ? GAIN_LEAD : 1;
+      check(m.chan[2].agc.blocks[b].last_index == block.last_index + gap + 1023, $sformatf(
+            "agc: block %0d ends at %0d", b, m.chan[2].agc.blocks[b].last_index));
+    end
     for (int b = 0; b < m.chan[2].agc.blocks.size(); b++) begin
       block = m.chan[2].agc.blocks[b];
       level = block.level;
-      if ((b >= 15 && b < 30) || b >= 52) begin
+      if ((b >= 15 && b < step_block) || b >= step_block + 22) begin
         check(abs_real(level - setpoint) < 1.0, $sformatf("agc: block %0d level %f", b, level));
       end
     end
-    check(m.chan[2].agc.blocks[30].attack || m.chan[2].agc.blocks[31].attack,
+    check(m.chan[2].agc.blocks[step_block].attack || m.chan[2].agc.blocks[step_block+1].attack,
           "agc: fast attack after the step");
     $display("model self-test: agc gain %f dB before, %f dB after the step",
-             m.chan[2].agc.blocks[29].gain / 64.0, m.chan[2].agc.blocks[59].gain / 64.0);
+             m.chan[2].agc.blocks[step_block-1].gain / 64.0,
+             m.chan[2].agc.blocks[m.chan[2].agc.blocks.size()-1].gain / 64.0);
 
     // Apply rule
     check(glj_model_agc::apply_index(16'd300, 32'h0001_0100) == 32'h0001_012C, "apply: ahead");
     check(glj_model_agc::apply_index(16'd200, 32'h0001_0100) == 32'h0001_0100, "apply: passed");
     check(glj_model_agc::apply_index(16'h0040, 32'h0001_FFC0) == 32'h0002_0040, "apply: wrap");
+  endtask
+
+  // ==========================================================================
+  // Acquisition
+  // ==========================================================================
+
+  // Clean pilot 300.3 chips into the code at the start index, window of 256
+  // chips from chip 200, capture three samples later
+  task automatic test_acq();
+    localparam int CH = 6;
+    localparam int unsigned PERIOD = 511;
+    localparam int unsigned START = 100;
+    localparam int unsigned LATENCY = 3;
+    localparam int unsigned OFFSET = 200;
+    localparam int unsigned WINDOW = 256;
+    glj_model m;
+    pilot_source src;
+    glj_exp_record rec;
+    acq_seen_t seen;
+    acq_peak_t list[$];
+    string problem;
+    real truth;
+    real found;
+    int unsigned lead;
+    m = new(32, 1, 1);
+    write(m, REG_INTERVAL_N, 4);
+    write(m, REG_LOCK_CFG, 32'h0040_0410);
+    src = new_source(PERIOD);
+    src.amplitude = 3000.0;
+    src.delay = real'(START) / 2.0 - 300.3;
+    program_code(m, CH, PERIOD);
+    write(m, bank_addr(CH, CH_START_CHIP), OFFSET);
+    write(m, bank_addr(CH, CH_ACQ_WINDOW), WINDOW);
+    run(m, CH, src, START);
+    write(m, bank_addr(CH, CH_COMMAND), CMD_START_ACQ);
+    check(m.chan[CH].state == ST_ACQUIRE, "acquisition: not in acquire");
+    check(m.chan[CH].set_origin(START) == "", "acquisition: start index");
+    run(m, CH, src, CAPTURE_SAMPLES + 20);
+
+    // Search of the capture
+    seen.capture_index = START + LATENCY;
+    seen.aborted = 0;
+    rec = m.acq_record(CH, int'(m.chan[CH].gen), seen, problem);
+    check(rec != null && problem == "" && rec.search != null, {"acquisition: no search ", problem});
+    if (rec == null || rec.search == null) return;
+    list  = rec.search.peaks;
+    truth = mod_real(src.code_phase(longint'(START + LATENCY)), real'(PERIOD));
+    found = real'(list[0].position) / 4.0;
+    $display("model self-test: acquisition peak at %0.2f chip for %0.2f, %0d cells, E0 %0.0f",
+             found, truth, rec.search.cells, list[0].energy);
+    check(rec.search.detected, "acquisition: not detected");
+    check(rec.search.cells == 4 * WINDOW - 2, "acquisition: cells");
+    check(rec.half_chip == LATENCY, "acquisition: h0");
+    check(circular_distance(found, truth + 0.25, real'(PERIOD)) <= 0.25, $sformatf(
+          "acquisition: peak at %0.2f for %0.2f", found, truth));
+
+    // Handoff into pull-in and track
+    seen.detected = 1;
+    seen.position[0] = list[0].position;
+    m.acq_outcome(CH, seen);
+    lead = glj_model_acq::handoff_lead(WINDOW);
+    check(m.chan[CH].cfg.start_index == START + LATENCY + lead, "acquisition: handoff index");
+    run(m, CH, src, int'(lead) + 12 * 512);
+    rec = pop_kind(m, CH, KIND_TRACK);
+    check(rec != null, "acquisition: no track record after the handoff");
+    if (rec != null) begin
+      truth = mod_real(src.code_phase(longint'(rec.ref_index)), real'(PERIOD));
+      check(circular_distance(rec.code_phase, truth, real'(PERIOD)) < 0.05, $sformatf(
+            "acquisition: tracked phase %0.4f for %0.4f", rec.code_phase, truth));
+    end
   endtask
 
   // ==========================================================================
@@ -520,6 +604,7 @@ module tb_model;
     test_frequency(1, 300.0, 0, 11.37, 0.3, 1023, 8192, 200, 40, 60.0, 1.5e-3, "delay pull-in");
     test_events();
     test_agc();
+    test_acq();
     if (failures == 0) $display("PASS %s", name);
     else $display("FAIL %s: %0d of %0d checks, first: %s", name, failures, checks, first_failure);
     $finish;

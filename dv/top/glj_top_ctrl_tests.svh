@@ -9,6 +9,7 @@ class glj_top_ctrl_tests extends glj_top_tests;
   localparam int ARM_LOW = -6;
   localparam int ARM_HIGH = 100;
   localparam int EVENT_WAIT = 600;
+  localparam int unsigned ACQ_START_CLOCKS = 15;
   localparam int QUIET_SAMPLES = 24;
   localparam int CLEAR_LOW = -3;
   localparam int CLEAR_HIGH = 24;
@@ -16,6 +17,35 @@ class glj_top_ctrl_tests extends glj_top_tests;
   localparam int OVERFLOW_CHANNELS = 16;
   localparam longint unsigned REPROGRAM_CLOCKS = 480000;
   localparam longint unsigned REPROGRAM_ORDER_SEED = 64'h5EED_0005;
+
+  // Acquisition record and timing
+  localparam int ACQUISITION_WORDS = 3;
+  localparam int unsigned CAPTURE_LENGTH = 8192;
+  localparam int unsigned BATCH_HALF_CHIPS = 256;
+  localparam int unsigned BATCH_CLOCKS = 8704;
+  localparam int unsigned HANDOFF_TAIL = 512;
+  localparam int unsigned ACQ_RETRIES = 2;
+  localparam real PEAK_TOLERANCE = 0.5;
+  localparam int unsigned ACQ_BUDGET = 120000;
+  localparam int ACQ_DEGREE = 8;
+  localparam int QUICK_RESTARTS = 16;
+  localparam int NEXT_TRIALS = 6;
+  localparam int unsigned HOLD_LOW = 16;
+  localparam int unsigned HOLD_HIGH = 800;
+  localparam int unsigned QUIET_CLOCKS = 2000;
+  localparam int unsigned AGC_BLOCK_LOG2 = 9;
+  localparam int unsigned AGC_KP = 96;
+  localparam int unsigned AGC_KI = 8192;
+  localparam real RAMP_START_DBFS = -15.5;
+  localparam real RAMP_STEP_DB = 0.5;
+  localparam int unsigned RAMP_SAMPLES = 1024;
+  localparam int RAMP_STEPS = 60;
+  localparam int unsigned HANDOFF_GUARD = 40;
+  localparam int MIN_WORDS_EACH_SIDE = 3;
+  localparam int unsigned ORDER_INTERVAL = 16;
+
+  // Last START_ACQ written
+  glj_apb_req acq_command;
 
   function new(glj_top_env test_env);
     super.new(test_env);
@@ -149,6 +179,247 @@ class glj_top_ctrl_tests extends glj_top_tests;
       end
     end
   endfunction
+
+  // ==========================================================================
+  // Acquisition helpers
+  // ==========================================================================
+
+  typedef struct {
+    int gen;
+    bit detected;
+    bit aborted;
+    bit gain_change;
+    int attempt;
+    int unsigned first_index;
+    int unsigned half_chips;
+    int unsigned peak;
+  } acq_fields_t;
+
+  // L_H(W), samples from S0 to the handoff
+  static function int unsigned handoff_distance(int unsigned window);
+    int unsigned batches;
+    batches = (2 * window + BATCH_HALF_CHIPS - 1) / BATCH_HALF_CHIPS;
+    return CAPTURE_LENGTH + batches * BATCH_CLOCKS + HANDOFF_TAIL;
+  endfunction
+
+  function bit window_valid(int ch, int unsigned window);
+    int unsigned limit;
+    limit = (cfg[ch].period < WINDOW_MAX) ? cfg[ch].period : WINDOW_MAX;
+    return window >= 1 && window <= limit;
+  endfunction
+
+  function int kind_of(int ch, int position);
+    return int'(env.rec_log[ch][position].words[0][127:124]);
+  endfunction
+
+  function acq_fields_t acq_fields(int ch, int position);
+    acq_fields_t fields;
+    logic [127:0] first;
+    logic [127:0] last;
+    first = env.rec_log[ch][position].words[0];
+    last = env.rec_log[ch][position].words[env.rec_log[ch][position].words.size()-1];
+    fields.gen = int'(first[118:115]);
+    fields.detected = first[114];
+    fields.aborted = first[113];
+    fields.gain_change = first[112];
+    fields.attempt = int'(first[111:108]);
+    fields.first_index = first[63:32];
+    fields.half_chips = 32'(first[25:0]);
+    fields.peak = 32'(last[107:81]);
+    return fields;
+  endfunction
+
+  // First logged record of a kind (and event code) from a position on, or -1
+  function int find_logged(int ch, int from, int kind, int event_code = 0);
+    glj_top_record rec;
+    for (int k = from; k < env.rec_log[ch].size(); k++) begin
+      if (kind_of(ch, k) != kind) continue;
+      if (kind != KIND_EVENT) return k;
+      rec = logged(ch, k);
+      if (rec.event_code == event_code) return k;
+    end
+    return -1;
+  endfunction
+
+  task wait_logged(int ch, int from, int kind, int event_code, int unsigned budget,
+                   output int position);
+    longint unsigned deadline;
+    deadline = env.cycles + longint'(budget);
+    position = find_logged(ch, from, kind, event_code);
+    while (position < 0 && env.cycles < deadline) begin
+      env.wait_cycles(1);
+      position = find_logged(ch, from, kind, event_code);
+    end
+  endtask
+
+  task wait_index(int ch, int unsigned index);
+    while (int'(index - env.block_index(ch)) > 0) env.wait_cycles(1);
+  endtask
+
+  // START_ACQ over a window from chip 0, PSLVERR against the rule
+  task start_acq(int ch, int unsigned window, string what, output bit accepted);
+    glj_apb_req req;
+    bit expected;
+    state_e state;
+    state = model.chan[ch].state;
+    req = env.post(1, bank(ch, CH_ACQ_WINDOW), window);
+    req = env.post(1, bank(ch, CH_START_CHIP), 0);
+    acq_command = env.post(1, bank(ch, CH_COMMAND), CMD_START_ACQ);
+    while (!acq_command.done) env.wait_cycles(1);
+    expected = model.acq_en && window_valid(ch, window) && (state == ST_IDLE || state == ST_LOST);
+    accepted = !acq_command.error;
+    if (accepted != expected) begin
+      error($sformatf(
+            "%s: ch %0d START_ACQ with window %0d in state %0d %s",
+            what,
+            ch,
+            window,
+            state,
+            accepted ? "accepted" : "refused"
+            ));
+    end
+  endtask
+
+  // The started event of an acquisition names the channel's next sample
+  // after the command, which may already be in the input pipeline
+  function void check_acq_started(int ch, int position, string what);
+    glj_top_record rec;
+    int unsigned   lag;
+    rec = logged(ch, position);
+    lag = glj_top_env::INDEX_LAG;
+    // At most one sample per clock arrives in the 15 clocks the start takes
+    if (rec.index + lag - acq_command.done_index > lag + 1 + ACQ_START_CLOCKS) begin
+      error($sformatf(
+            "%s: %s after START_ACQ at CH_SAMPLE_INDEX %0d",
+            what,
+            rec.describe(),
+            acq_command.done_index
+            ));
+    end
+  endfunction
+
+  // STOP written at once
+  task stop_now(int ch, output glj_apb_req command);
+    command = env.post(1, bank(ch, CH_COMMAND), CMD_STOP);
+    while (!command.done) env.wait_cycles(1);
+  endtask
+
+  // The stopped event names CH_SAMPLE_INDEX on the clock of the STOP
+  task check_stopped(int ch, int position, glj_apb_req command, string what);
+    glj_top_record rec;
+    int unsigned   lag;
+    rec = logged(ch, position);
+    if (rec.kind != KIND_EVENT || rec.event_code != EV_STOPPED) begin
+      error($sformatf("%s: %s where the stopped event belongs", what, rec.describe()));
+      return;
+    end
+    lag = command.done_index - rec.index;
+    if (lag > glj_top_env::INDEX_LAG) begin
+      error($sformatf(
+            "%s: %s, CH_SAMPLE_INDEX %0d when the STOP completed",
+            what,
+            rec.describe(),
+            command.done_index
+            ));
+    end
+  endtask
+
+  // One acquisition run in record order, returning the handoff index
+  task check_acq_run(int ch, int from, int unsigned window, string what,
+                     output int unsigned handoff);
+    int first;
+    int result;
+    int second;
+    int unsigned period;
+    real truth;
+    real found;
+    acq_fields_t fields;
+    glj_top_record started;
+    glj_top_record handed;
+    handoff = 0;
+    period  = cfg[ch].period;
+    first   = find_logged(ch, from, KIND_EVENT, EV_STARTED);
+    result  = find_logged(ch, from, KIND_ACQ);
+    if (first < 0 || result < 0) begin
+      error($sformatf("%s: ch %0d has no started event or no acquisition record", what, ch));
+      return;
+    end
+    started = logged(ch, first);
+    fields  = acq_fields(ch, result);
+    if (result != first + 1) begin
+      error($sformatf(
+            "%s: ch %0d acquisition record at %0d, started event at %0d", what, ch, result, first));
+    end
+    if (env.rec_log[ch][result].words.size() != ACQUISITION_WORDS) begin
+      error($sformatf(
+            "%s: ch %0d acquisition record of %0d words",
+            what,
+            ch,
+            env.rec_log[ch][result].words.size()
+            ));
+    end
+    if (fields.gen != started.gen || fields.attempt != 0 || !fields.detected || fields.aborted) begin
+      error($sformatf(
+            "%s: ch %0d acquisition gen %0d attempt %0d detected %0d aborted %0d after %s",
+            what,
+            ch,
+            fields.gen,
+            fields.attempt,
+            fields.detected,
+            fields.aborted,
+            started.describe()
+            ));
+      return;
+    end
+    // A gain word leaves every block, hence one in every capture
+    if (fields.gain_change != model.globals[REG_AGC_ENABLE][ch]) begin
+      error($sformatf(
+            "%s: ch %0d gain change flag %0d with AGC_ENABLE 0x%08x",
+            what,
+            ch,
+            fields.gain_change,
+            model.globals[REG_AGC_ENABLE]
+            ));
+    end
+    if (fields.half_chips != (fields.first_index - started.index) % (2 * period)) begin
+      error($sformatf(
+            "%s: ch %0d h0 %0d with S0 %0d and S_A %0d",
+            what,
+            ch,
+            fields.half_chips,
+            fields.first_index,
+            started.index
+            ));
+    end
+
+    // Peak 0 against the code phase of the stimulus at S0
+    truth = channelizer.code_phase(ch, longint'(fields.first_index));
+    found = real'(fields.peak) / 4.0;
+    if (circular_distance(found, truth, real'(period)) > PEAK_TOLERANCE) begin
+      error($sformatf(
+            "%s: ch %0d peak 0 at %0.2f chips, code phase at S0 %0.2f", what, ch, found, truth));
+    end
+
+    // Handoff
+    handoff = fields.first_index + handoff_distance(window);
+    second  = find_logged(ch, result + 1, KIND_EVENT, EV_STARTED);
+    if (second < 0) begin
+      error($sformatf("%s: ch %0d no started event of the handoff", what, ch));
+      return;
+    end
+    handed = logged(ch, second);
+    if (second != result + 1 || handed.gen != fields.gen || handed.index != handoff) begin
+      error($sformatf(
+            "%s: ch %0d record %0d %s, expected the handoff start at %0d after record %0d",
+            what,
+            ch,
+            second,
+            handed.describe(),
+            handoff,
+            result
+            ));
+    end
+  endtask
 
   // ==========================================================================
   // reprogram
@@ -469,6 +740,10 @@ class glj_top_ctrl_tests extends glj_top_tests;
     int distance;
     bit started;
     bit valid;
+    bit accepted;
+    int log_start;
+    int position;
+    glj_apb_req command;
     int unsigned value;
     int unsigned period;
     int unsigned calibration;
@@ -484,13 +759,26 @@ class glj_top_ctrl_tests extends glj_top_tests;
     period   = cfg[ch].period;
     program_channel(ch);
 
-    // START_ACQ is refused in every build, also with a valid configuration
-    env.write(bank(ch, CH_COMMAND), CMD_START_ACQ);
+    // START_ACQ without a window is refused in every build
+    start_acq(ch, 0, "start_arm", accepted);
     env.read(bank(ch, CH_STATUS), value);
 
     // One sample of the channel per clock
     env.order(ORDER_ROUND_ROBIN, 32'd1 << ch, 1.0);
     env.wait_cycles(200);
+
+    // With a valid window the default build starts on the next sample
+    log_start = env.rec_log[ch].size();
+    start_acq(ch, period, "start_arm", accepted);
+    if (accepted) begin
+      wait_logged(ch, log_start, KIND_EVENT, EV_STARTED, EVENT_WAIT, position);
+      if (position != log_start) error("start_arm: no started event after START_ACQ");
+      env.read(bank(ch, CH_STATUS), value);
+      stop_now(ch, command);
+      wait_logged(ch, log_start + 1, KIND_EVENT, EV_STOPPED, EVENT_WAIT, position);
+      if (position != log_start + 1) error("start_arm: START_ACQ then STOP without stopped event");
+      else check_stopped(ch, position, command, "start_arm");
+    end
 
     // Samples from the read of CH_SAMPLE_INDEX to the command
     env.read(bank(ch, CH_SAMPLE_INDEX), value);
@@ -1133,13 +1421,585 @@ class glj_top_ctrl_tests extends glj_top_tests;
   endtask
 
   // ==========================================================================
+  // start_acq_refused
+  // ==========================================================================
+
+  // START_ACQ refused without any effect
+  task refused_acq(int ch, string what);
+    int log_start;
+    int position;
+    int unsigned earlier;
+    int unsigned later;
+    int unsigned raw;
+    bit accepted;
+    glj_top_record rec;
+    env.read(bank(ch, CH_STATUS), earlier, 0);
+    log_start = env.rec_log[ch].size();
+    start_acq(ch, cfg[ch].period, what, accepted);
+    env.wait_cycles(QUIET_CLOCKS);
+    env.read(bank(ch, CH_STATUS), later);
+    if (((later ^ earlier) & STATUS_MASK_STATE_GEN) != 0) begin
+      error($sformatf("%s: CH_STATUS 0x%08x before START_ACQ, 0x%08x after", what, earlier, later));
+    end
+    for (position = log_start; position < env.rec_log[ch].size(); position++) begin
+      rec = logged(ch, position);
+      if (rec.kind == KIND_ACQ || (rec.kind == KIND_EVENT
+          && (rec.event_code == EV_STARTED || rec.event_code == EV_START_REFUSED))) begin
+        error($sformatf("%s: %s after a refused START_ACQ", what, rec.describe()));
+      end
+    end
+    env.read(REG_IRQ_RAW, raw, 0);
+    if (raw[IRQ_START_REFUSED]) error($sformatf("%s: start-refused cause raised", what));
+  endtask
+
+  task start_acq_refused();
+    int ch;
+    int position;
+    int log_start;
+    int unsigned value;
+    longint unsigned deadline;
+    glj_top_record rec;
+    glj_channel_config settings;
+    glj_channel_config silent;
+    ch = 12 % num_channels;
+    env.log_records = 1;
+    setup(LOSS_INTERVAL, 4, 4, 64);
+    settings = directed(ch, ACQ_DEGREE, 0, 100.0, 20.0);
+    program_channel(ch);
+    env.write(REG_ACQ_CFG, (32'd1 << ACQ_AUTO_BIT) | ACQ_RETRIES);
+    env.order(ORDER_ROUND_ROBIN, 32'd1 << ch, 1.0);
+    env.wait_cycles(200);
+
+    // Idle with a valid configuration and window
+    refused_acq(ch, "start_acq_refused in idle");
+
+    // Running
+    start(ch, 300);
+    wait_more_tracks(ch, 1, 100000, "start_acq_refused");
+    refused_acq(ch, "start_acq_refused in track");
+
+    // Lost with AUTO_REACQUIRE set
+    wait_track_made(ch);
+    silent = settings.copy();
+    silent.signal_enable = 0;
+    silent.noise_enable = 0;
+    channelizer.configure(ch, silent);
+    log_start = env.rec_log[ch].size();
+    wait_logged(ch, log_start, KIND_EVENT, EV_LOCK_LOST, 40000, position);
+    if (position < 0) begin
+      error("start_acq_refused: no lock-lost event with the input at zero");
+    end else begin
+      env.wait_cycles(QUIET_CLOCKS);
+      if (env.rec_log[ch].size() != position + 1) begin
+        rec = logged(ch, position + 1);
+        error($sformatf("start_acq_refused: %s after lock lost with AUTO_REACQUIRE", rec.describe()
+              ));
+      end
+      env.read(bank(ch, CH_STATUS), value);
+      if ((value & 32'h7) != ST_LOST)
+        error($sformatf("start_acq_refused: CH_STATUS 0x%08x after lock lost", value));
+      env.write(REG_IRQ_STATUS, cause(IRQ_LOCK_LOST));
+      refused_acq(ch, "start_acq_refused in lost");
+    end
+
+    // START_AT still runs from lost
+    channelizer.configure(ch, settings);
+    start(ch, 300);
+    wait_more_tracks(ch, 1, 100000, "start_acq_refused after lost");
+    env.write(bank(ch, CH_COMMAND), CMD_STOP);
+    drain();
+    check_dropped();
+    check_generations(ch, "start_acq_refused");
+  endtask
+
+  // ==========================================================================
+  // start_acq_next
+  // ==========================================================================
+
+  // Dense and sparse input around the command
+  task start_acq_next();
+    int ch;
+    int position;
+    int log_start;
+    int unsigned value;
+    real rates[2] = '{1.0, 0.05};
+    glj_apb_req command;
+    glj_top_record rec;
+    glj_channel_config settings;
+    ch = 14 % num_channels;
+    env.log_records = 1;
+    setup();
+    settings = directed(ch, ACQ_DEGREE, 0, 100.0, 10.0);
+    program_channel(ch);
+    foreach (rates[r]) begin
+      env.order(ORDER_ROUND_ROBIN, 32'd1 << ch, rates[r]);
+      env.wait_cycles(200);
+      for (int trial = 0; trial < NEXT_TRIALS; trial++) begin
+        log_start = env.rec_log[ch].size();
+        acq_begin(ch, cfg[ch].period, "start_acq_next", position);
+        if (position < 0) return;
+        rec = logged(ch, position);
+        $display("start_acq_next: rate %0.2f, START_ACQ at CH_SAMPLE_INDEX %0d, S_A %0d", rates[r],
+                 acq_command.done_index, rec.index);
+        check_acq_started(ch, position, "start_acq_next");
+        env.read(bank(ch, CH_STATUS), value);
+        env.wait_cycles($urandom_range(HOLD_HIGH, HOLD_LOW));
+        acq_end(ch, log_start + 1, "start_acq_next");
+      end
+    end
+    drain();
+    check_dropped();
+    check_generations(ch, "start_acq_next");
+  endtask
+
+  // ==========================================================================
+  // agc_handoff
+  // ==========================================================================
+
+  // CH_AGC_GAIN against the last gain word, with the input held
+  task check_agc_gain(int ch, string what);
+    int unsigned value;
+    env.pause_input(300);
+    env.read(bank(ch, CH_AGC_GAIN), value, 0);
+    if (sign_extend16(value) != env.sb.last_gain[ch]) begin
+      error($sformatf(
+            "%s: ch %0d CH_AGC_GAIN %0d, last word %0d at index %0d",
+            what,
+            ch,
+            sign_extend16(
+                value
+            ),
+            env.sb.last_gain[ch],
+            env.block_index(
+                ch
+            )
+            ));
+    end
+    env.resume_input();
+  endtask
+
+  // Matched gain words
+  task watch_gain_words(int ch, ref int unsigned blocks[$], ref int gains[$], ref bit lates[$]);
+    int seen;
+    seen = 0;
+    forever begin
+      env.wait_cycles(1);
+      while (seen < env.sb.word_blocks[ch].size()) begin
+        blocks.push_back(env.sb.word_blocks[ch][seen]);
+        lates.push_back(env.sb.word_lates[ch][seen]);
+        gains.push_back(env.sb.last_gain[ch]);
+        seen++;
+      end
+    end
+  endtask
+
+  // Input level falling slowly from near the setpoint, so that every block is
+  // a loop update, the integrator carries the ramp and the gain climbs far
+  // from zero. The steps are given two at a time as the channel reaches
+  // them, because the channelizer does not keep a long list of level steps
+  // in order.
+  task ramp_level(int ch, glj_channel_config settings);
+    glj_channel_config current;
+    glj_level_step_t step;
+    longint base;
+    base = channelizer.channels[ch].next_model_index;
+    for (int k = 1; k <= RAMP_STEPS; k++) begin
+      current = settings.copy();
+      current.level_steps.delete();
+      step.index = 0;
+      step.level_dbfs = RAMP_START_DBFS - RAMP_STEP_DB * real'(k - 1);
+      current.level_steps.push_back(step);
+      step.index = base + longint'(k) * longint'(RAMP_SAMPLES);
+      step.level_dbfs = RAMP_START_DBFS - RAMP_STEP_DB * real'(k);
+      current.level_steps.push_back(step);
+      channelizer.configure(ch, current);
+      while (channelizer.channels[ch].next_model_index < step.index) env.wait_cycles(1);
+    end
+  endtask
+
+  task agc_handoff();
+    int ch;
+    int from;
+    int position;
+    bit accepted;
+    int unsigned window;
+    int unsigned first_index;
+    int unsigned handoff;
+    int unsigned word_blocks[$];
+    int word_gains[$];
+    bit word_lates[$];
+    int earlier;
+    int later;
+    int straddle;
+    real predicted;
+    real integrator;
+    real tolerance;
+    glj_agc_block block;
+    acq_fields_t fields;
+    glj_channel_config settings;
+    ch = 9 % num_channels;
+    env.log_records = 1;
+    setup();
+    settings = directed(ch, ACQ_DEGREE, 0, 150.0, 10.0);
+
+    settings.level_dbfs = RAMP_START_DBFS;
+    channelizer.configure(ch, settings);
+    program_channel(ch);
+    window = cfg[ch].period;
+    env.write(REG_AGC_CFG, AGC_BLOCK_LOG2);
+    env.write(REG_AGC_GAINS, (AGC_KI << 16) | AGC_KP);
+    env.order(ORDER_ROUND_ROBIN, 32'd1 << ch, 1.0);
+    env.wait_cycles(100);
+    enable_agc(32'd1 << ch);
+    fork
+      watch_gain_words(ch, word_blocks, word_gains, word_lates);
+      ramp_level(ch, settings);
+    join_none
+    env.wait_cycles(12000);
+    check_agc_gain(ch, "agc_handoff before the start");
+
+    // Acquisition with the loop running
+    from = env.rec_log[ch].size();
+    start_acq(ch, window, "agc_handoff", accepted);
+    if (!accepted) return;
+    wait_logged(ch, from, KIND_EVENT, EV_STARTED, EVENT_WAIT, position);
+    if (position < 0) begin
+      error("agc_handoff: no started event after START_ACQ");
+      return;
+    end
+    check_agc_gain(ch, "agc_handoff in acquire");
+
+    // Around the handoff sample
+    wait_logged(ch, from, KIND_ACQ, 0, ACQ_BUDGET, position);
+    if (position < 0) begin
+      error("agc_handoff: no acquisition record");
+      return;
+    end
+    fields = acq_fields(ch, position);
+    first_index = fields.first_index;
+    handoff = first_index + handoff_distance(window);
+    wait_index(ch, handoff - HANDOFF_GUARD);
+    check_agc_gain(ch, "agc_handoff just before the handoff");
+    wait_index(ch, handoff + HANDOFF_GUARD);
+    check_agc_gain(ch, "agc_handoff just after the handoff");
+    wait_more_tracks(ch, 2, 100000, "agc_handoff");
+    check_agc_gain(ch, "agc_handoff in track");
+    check_acq_run(ch, from, window, "agc_handoff", handoff);
+    env.write(bank(ch, CH_COMMAND), CMD_STOP);
+    drain();
+    check_dropped();
+    check_generations(ch, "agc_handoff");
+
+    // Words across the handoff
+    earlier = -1;
+    later = -1;
+    straddle = 0;
+    foreach (word_blocks[k]) begin
+      block = model.chan[ch].agc.blocks[word_blocks[k]];
+      if (int'(block.last_index - handoff) < 0) begin
+        earlier = k;
+      end else if (later < 0) begin
+        later = k;
+      end
+      if (int'(block.last_index - handoff) >= 0
+          && int'(block.last_index - handoff) < (1 << AGC_BLOCK_LOG2)) begin
+        straddle++;
+        if (word_lates[k])
+          error($sformatf("agc_handoff: word of block %0d across the handoff late", word_blocks[k]
+                ));
+      end
+    end
+    if (earlier + 1 < MIN_WORDS_EACH_SIDE || word_blocks.size() - later < MIN_WORDS_EACH_SIDE
+        || later != earlier + 1 || straddle != 1) begin
+      error($sformatf(
+            "agc_handoff: %0d words, last before the handoff %0d, first after %0d, %0d across",
+            word_blocks.size(),
+            earlier,
+            later,
+            straddle
+            ));
+      return;
+    end
+    predicted = real'(word_gains[earlier]);
+    integrator = (earlier > 0 && word_blocks[earlier] == word_blocks[earlier-1] + 1)
+        ? real'(word_gains[earlier] - word_gains[earlier-1])
+        - real'(AGC_KP) * model.chan[ch].agc.blocks[word_blocks[earlier]].error / 256.0 : 0.0;
+    for (int b = word_blocks[earlier] + 1; b <= word_blocks[later]; b++) begin
+      predicted = glj_model_agc::loop_step(predicted, integrator, model.chan[ch].agc.blocks[b]);
+    end
+    tolerance = glj_top_scoreboard::gain_tolerance(word_blocks[later] - word_blocks[earlier],
+                                                   model.chan[ch].agc.blocks[word_blocks[later]]);
+    $display(
+        "agc_handoff: handoff at %0d, words %0d and %0d of blocks %0d and %0d: %0d, %0d, predicted %0.2f",
+        handoff, earlier, later, word_blocks[earlier], word_blocks[later], word_gains[earlier],
+        word_gains[later], predicted);
+    if (abs_real(predicted - real'(word_gains[later])) > tolerance) begin
+      error($sformatf(
+            "agc_handoff: first word after the handoff %0d, predicted %0.2f from %0d before it",
+            word_gains[later],
+            predicted,
+            word_gains[earlier]
+            ));
+    end
+  endtask
+
+  // ==========================================================================
+  // restarts_acq
+  // ==========================================================================
+
+  // START_ACQ and its started event, or -1
+  task acq_begin(int ch, int unsigned window, string what, output int position);
+    bit accepted;
+    int from;
+    position = -1;
+    from = env.rec_log[ch].size();
+    start_acq(ch, window, what, accepted);
+    if (!accepted) return;
+    wait_logged(ch, from, KIND_EVENT, EV_STARTED, EVENT_WAIT, position);
+    if (position < 0) error($sformatf("%s: ch %0d no started event after START_ACQ", what, ch));
+  endtask
+
+  // STOP and its stopped event, which must follow the records given
+  task acq_end(int ch, int records, string what);
+    glj_apb_req command;
+    int from;
+    int position;
+    from = env.rec_log[ch].size();
+    stop_now(ch, command);
+    wait_logged(ch, from, KIND_EVENT, EV_STOPPED, EVENT_WAIT, position);
+    if (position < 0) begin
+      error($sformatf("%s: ch %0d no stopped event", what, ch));
+      return;
+    end
+    check_stopped(ch, position, command, what);
+    if (position != records) begin
+      error($sformatf(
+            "%s: ch %0d stopped event is record %0d, expected %0d", what, ch, position, records));
+    end
+  endtask
+
+  task restarts_acq();
+    int ch;
+    int position;
+    int result;
+    int unsigned window;
+    int unsigned handoff;
+    int unsigned started_gen;
+    glj_top_record rec;
+    glj_channel_config settings;
+    ch = 21 % num_channels;
+    env.log_records = 1;
+    setup();
+    settings = directed(ch, ACQ_DEGREE, 0, -250.0, 10.0);
+    program_channel(ch);
+    window = cfg[ch].period;
+    env.order(ORDER_ROUND_ROBIN, 32'd1 << ch, 1.0);
+    env.wait_cycles(200);
+
+    // STOP with the capture in flight
+    acq_begin(ch, window, "restarts_acq, capture", position);
+    if (position < 0) return;
+    rec = logged(ch, position);
+    wait_index(ch, rec.index + CAPTURE_LENGTH / 2);
+    acq_end(ch, position + 1, "restarts_acq, capture");
+
+    // STOP with the search in flight
+    acq_begin(ch, window, "restarts_acq, search", position);
+    if (position < 0) return;
+    rec = logged(ch, position);
+    wait_index(ch, rec.index + CAPTURE_LENGTH + BATCH_CLOCKS / 2);
+    if (find_logged(ch, position, KIND_ACQ) >= 0) error("restarts_acq: search ended early");
+    acq_end(ch, position + 1, "restarts_acq, search");
+
+    // STOP as soon as the result is out, with the handoff jump in flight
+    acq_begin(ch, window, "restarts_acq, handoff", position);
+    if (position < 0) return;
+    wait_logged(ch, position, KIND_ACQ, 0, ACQ_BUDGET, result);
+    if (result < 0) begin
+      error("restarts_acq: no acquisition record");
+      return;
+    end
+    acq_end(ch, result + 1, "restarts_acq, handoff");
+
+    // Quick restarts, which wrap the generation twice
+    rec = logged(ch, position);
+    started_gen = rec.gen;
+    for (int round = 0; round < QUICK_RESTARTS; round++) begin
+      acq_begin(ch, window, "restarts_acq, quick", position);
+      if (position < 0) return;
+      rec = logged(ch, position);
+      started_gen = (started_gen + 2) % 16;
+      if (rec.gen != started_gen) begin
+        error($sformatf("restarts_acq: %s, expected generation %0d", rec.describe(), started_gen));
+      end
+      env.wait_cycles($urandom_range(HOLD_HIGH, HOLD_LOW));
+      acq_end(ch, position + 1, "restarts_acq, quick");
+    end
+
+    // Last run to track
+    acq_begin(ch, window, "restarts_acq, last run", position);
+    if (position < 0) return;
+    wait_logged(ch, position, KIND_ACQ, 0, ACQ_BUDGET, result);
+    wait_more_tracks(ch, 3, 200000, "restarts_acq, last run");
+    check_acq_run(ch, position, window, "restarts_acq, last run", handoff);
+    env.wait_cycles(QUIET_CLOCKS);
+    drain();
+    check_dropped();
+    check_generations(ch, "restarts_acq");
+  endtask
+
+  // ==========================================================================
+  // rec_order
+  // ==========================================================================
+
+  // First word of a record of the channel on the stream
+  function bit presented(int ch, int kind, int event_code);
+    logic [127:0] word;
+    if (!env.rec_acceptor.vif.monitor_cb.tvalid || env.rec_acceptor.current != null) return 0;
+    word = env.rec_acceptor.vif.monitor_cb.tdata;
+    if (int'(word[127:124]) != kind || int'(word[123:119]) != ch) return 0;
+    return kind != KIND_EVENT || int'(word[111:108]) == event_code;
+  endfunction
+
+  // STOP as soon as the record is out, which on a held stream is when its
+  // first word is presented. The stopped event must be the channel's next
+  // record.
+  task stop_after(int ch, int kind, int event_code, bit held, longint unsigned budget, string what);
+    int from;
+    int position;
+    longint unsigned deadline;
+    glj_apb_req command;
+    glj_top_record rec;
+    glj_top_record stopped;
+    bit on_stream;
+    from = env.rec_log[ch].size();
+    deadline = env.cycles + budget;
+    if (held) begin
+      env.ready(env.rec_ready, READY_NEVER);
+      while (!presented(
+          ch, kind, event_code
+      ) && find_logged(
+          ch, from, kind, event_code
+      ) < 0 && env.cycles < deadline) begin
+        env.wait_cycles(1);
+      end
+    end else begin
+      while (find_logged(ch, from, kind, event_code) < 0 &&
+             env.cycles < deadline) begin env.wait_cycles(1);
+          end
+    end
+    if (env.cycles >= deadline) begin
+      error($sformatf("%s: ch %0d no record of kind %0d (event %0d)", what, ch, kind, event_code));
+      env.ready(env.rec_ready, READY_ALWAYS);
+      return;
+    end
+    on_stream = presented(ch, kind, event_code);
+    stop_now(ch, command);
+    env.wait_cycles(300);
+    if (held) env.ready(env.rec_ready, READY_RANDOM, 0.5);
+    wait_logged(ch, from, KIND_EVENT, EV_STOPPED, EVENT_WAIT, position);
+    position = find_logged(ch, from, kind, event_code);
+    if (position < 0 || env.rec_log[ch].size() < position + 2) begin
+      error($sformatf("%s: ch %0d record or stopped event missing", what, ch));
+      return;
+    end
+    check_stopped(ch, position + 1, command, what);
+    rec = logged(ch, position);
+    stopped = logged(ch, position + 1);
+
+    // A stop after a lock-lost event carries the generation after it
+    if (stopped.gen != (rec.gen + ((kind == KIND_EVENT) ? 1 : 0)) % 16) begin
+      error($sformatf("%s: %s after %s", what, stopped.describe(), rec.describe()));
+    end
+    $display("%s: STOP at index %0d, record %s, then %s", what, command.done_index,
+             on_stream ? "held" : "out", stopped.describe());
+  endtask
+
+  task rec_order();
+    int a;
+    int b;
+    int from;
+    int position;
+    bit held;
+    bit accepted;
+    int unsigned window;
+    int unsigned handoff;
+    glj_top_record rec;
+    glj_channel_config settings;
+    glj_channel_config silent;
+    a = 5 % num_channels;
+    b = 26 % num_channels;
+    env.log_records = 1;
+    setup(ORDER_INTERVAL, 4, 4, 64);
+    settings = directed(b, ACQ_DEGREE, 0, 300.0, 10.0);
+    program_channel(b);
+    window   = cfg[b].period;
+    settings = directed(a, 9, 0, -600.0, 20.0);
+    program_channel(a);
+    for (int pass = 0; pass < 2; pass++) begin
+      held = pass == 1;
+      env.ready(env.rec_ready, held ? READY_RANDOM : READY_ALWAYS, 0.5);
+      channelizer.configure(a, settings);
+      env.order(ORDER_ROUND_ROBIN, 32'd1 << a, 1.0);
+      env.wait_cycles(200);
+
+      // Track record, then STOP at once
+      start(a, 300);
+      wait_more_tracks(a, 1, 100000, "rec_order");
+      stop_after(a, KIND_TRACK, 0, held, 60000, $sformatf("rec_order %0d, track", pass));
+
+      // Lock lost, then STOP at once. The input goes to zero once an
+      // interval has been written, so the channel is lost before the next
+      // interval ends.
+      start(a, 300);
+      wait_more_tracks(a, 1, 100000, "rec_order");
+      silent = settings.copy();
+      silent.signal_enable = 0;
+      silent.noise_enable = 0;
+      channelizer.configure(a, silent);
+      stop_after(a, KIND_EVENT, EV_LOCK_LOST, held, 60000, $sformatf(
+                 "rec_order %0d, lock lost", pass));
+      env.write(REG_IRQ_STATUS, cause(IRQ_LOCK_LOST));
+
+      // Acquisition record and the started event of its handoff, held
+      // together in the record FIFO on the second pass
+      env.order(ORDER_ROUND_ROBIN, 32'd1 << b, 1.0);
+      env.wait_cycles(200);
+      from = env.rec_log[b].size();
+      start_acq(b, window, "rec_order", accepted);
+      if (!accepted) continue;
+      wait_logged(b, from, KIND_EVENT, EV_STARTED, EVENT_WAIT, position);
+      if (position < 0) begin
+        error("rec_order: no started event after START_ACQ");
+        continue;
+      end
+      rec = logged(b, position);
+      if (held) begin
+        wait_index(b, rec.index + CAPTURE_LENGTH);
+        env.ready(env.rec_ready, READY_NEVER);
+        wait_index(b, rec.index + handoff_distance(window) + 2 * HANDOFF_TAIL);
+        if (env.rec_log[b].size() != from + 1) error("rec_order: record passed a held stream");
+        env.ready(env.rec_ready, READY_RANDOM, 0.5);
+      end
+      wait_more_tracks(b, 1, longint'(ACQ_BUDGET), "rec_order");
+      check_acq_run(b, from, window, $sformatf("rec_order %0d", pass), handoff);
+      stop_after(b, KIND_TRACK, 0, held, 60000, $sformatf("rec_order %0d, acquired", pass));
+    end
+    drain();
+    check_dropped();
+    check_generations(a, "rec_order");
+    check_generations(b, "rec_order");
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
   virtual task run(string name);
     case (name)
       "reprogram", "reset_all", "start_arm", "restarts", "apb_reads", "gain_backpressure",
-          "rec_overflow", "irq": begin
+          "rec_overflow", "irq", "start_acq_refused", "start_acq_next", "agc_handoff",
+          "restarts_acq", "rec_order": begin
         if (!polys.load(POLY_FILE)) begin
           error($sformatf("cannot read %s", POLY_FILE));
           return;
@@ -1158,6 +2018,11 @@ class glj_top_ctrl_tests extends glj_top_tests;
       "apb_reads": apb_reads();
       "gain_backpressure": gain_backpressure();
       "rec_overflow": rec_overflow();
+      "start_acq_refused": start_acq_refused();
+      "start_acq_next": start_acq_next();
+      "agc_handoff": agc_handoff();
+      "restarts_acq": restarts_acq();
+      "rec_order": rec_order();
       default: irq();
     endcase
   endtask

@@ -281,6 +281,7 @@ class glj_top_env;
     if (gain_acceptor.words.size() == words) return;
     gain_on_stream = 0;
     word = gain_acceptor.words[words];
+    model.gain_taken(word.channel, 32'(word.next_index));
     sb.applied(word.channel, 32'(word.apply_field), 32'(word.next_index), 32'(word.effect_index));
     sb.gain_shown(gain_shown.index_low, gain_shown.index_high);
     sb.gain(word.channel, int'(signed'(word.gain)), 32'(word.apply_field), 32'(word.next_index));

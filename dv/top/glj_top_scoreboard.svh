@@ -20,6 +20,7 @@ class glj_top_record;
   int unsigned ref_index;
   longint freq;
   longint unsigned code_phase;
+  acq_seen_t acq;
   string reserved_error;
 
   function new(logic [127:0] record_words[$]);
@@ -50,6 +51,26 @@ class glj_top_record;
         if (w1[46:0] != 0) reserved_error = "reserved bits of word 1 set";
         if ($isunknown(w1)) reserved_error = "unknown bits in word 1";
       end
+    end else if (kind == KIND_ACQ) begin
+      acq.detected = w0[114];
+      acq.aborted = w0[113];
+      acq.gain_change = w0[112];
+      acq.attempt = 32'(w0[111:108]);
+      acq.noise_sum = 64'(w0[107:64]);
+      acq.capture_index = w0[63:32];
+      acq.half_chip = 32'(w0[25:0]);
+      if (w0[31:26] != 0) reserved_error = "reserved bits of acquisition word 0 set";
+      if (words.size() == 3) begin
+        for (int k = 0; k < ACQ_PEAKS; k++) begin
+          acq.energy[k]   = 64'(words[1][127-32*k-:32]);
+          acq.position[k] = 32'(words[2][107-27*k-:27]);
+        end
+        acq.cells = 32'(words[2][127:112]);
+        if (words[2][111:108] != 0) reserved_error = "reserved bits of acquisition word 2 set";
+        if ($isunknown(words[1]) || $isunknown(words[2])) begin
+          reserved_error = "unknown bits in acquisition words";
+        end
+      end
     end else if (kind == KIND_EVENT) begin
       event_code = int'(w0[111:108]);
       index = w0[95:64];
@@ -61,6 +82,7 @@ class glj_top_record;
   endfunction
 
   function int expected_words();
+    if (kind == KIND_ACQ) return 3;
     return (kind == KIND_TRACK) ? 2 : 1;
   endfunction
 
@@ -84,6 +106,29 @@ class glj_top_record;
           freq_lock
       );
     end
+    if (kind == KIND_ACQ) begin
+      return $sformatf(
+          "acquisition ch %0d gen %0d attempt %0d detected %0d aborted %0d gain change %0d S0 %0d h0 %0d noise %0d cells %0d peaks %0d@%0d %0d@%0d %0d@%0d %0d@%0d",
+          ch,
+          gen,
+          acq.attempt,
+          acq.detected,
+          acq.aborted,
+          acq.gain_change,
+          acq.capture_index,
+          acq.half_chip,
+          acq.noise_sum,
+          acq.cells,
+          acq.energy[0],
+          acq.position[0],
+          acq.energy[1],
+          acq.position[1],
+          acq.energy[2],
+          acq.position[2],
+          acq.energy[3],
+          acq.position[3]
+      );
+    end
     return $sformatf("record type %0d ch %0d gen %0d, %0d words", kind, ch, gen, words.size());
   endfunction
 endclass
@@ -105,6 +150,8 @@ class glj_top_scoreboard;
   int unsigned track_matched;
   int unsigned track_per_ch[MAX_CHANNELS];
   int unsigned events_matched;
+  int unsigned acq_matched;
+  int unsigned acq_per_ch[MAX_CHANNELS];
   int unsigned stale_dropped;
   int unsigned arms_resolved;
   bit allow_drops;
@@ -153,6 +200,8 @@ class glj_top_scoreboard;
     word_matched = 0;
     word_late = 0;
     foreach (track_per_ch[ch]) track_per_ch[ch] = 0;
+    foreach (acq_per_ch[ch]) acq_per_ch[ch] = 0;
+    acq_matched = 0;
     flush();
   endfunction
 
@@ -260,11 +309,33 @@ class glj_top_scoreboard;
     return diff;
   endfunction
 
+  function string compare_acq(glj_exp_record exp, glj_top_record got);
+    string diff;
+    diff = "";
+    if (got.acq.attempt != exp.attempt) diff = {diff, " attempt"};
+    if (got.acq.aborted != exp.acq_aborted) diff = {diff, " aborted"};
+    if (exp.gain_change_care && got.acq.gain_change != exp.gain_change) begin
+      diff = {diff, " gain change"};
+    end
+    if (got.acq.half_chip != exp.half_chip) diff = {diff, " h0"};
+    if (exp.acq_aborted) begin
+      if (got.acq.detected || got.acq.noise_sum != 0 || got.acq.cells != 0)
+        diff = {diff, " result"};
+      for (int k = 0; k < ACQ_PEAKS; k++) begin
+        if (got.acq.energy[k] != 0 || got.acq.position[k] != 0) diff = {diff, " peaks"};
+      end
+      return diff;
+    end
+    if (exp.search == null) return {diff, " capture"};
+    return {diff, exp.search.compare(got.acq)};
+  endfunction
+
   function string compare(glj_exp_record exp, glj_top_record got);
     string diff;
     diff = "";
     if (got.kind != int'(exp.kind)) return " type";
     if (got.gen != exp.gen) diff = {diff, " generation"};
+    if (got.kind == KIND_ACQ) return {diff, compare_acq(exp, got)};
     if (got.kind == KIND_TRACK) return {diff, compare_track(exp, got)};
     return {diff, compare_event(exp, got)};
   endfunction
@@ -277,7 +348,9 @@ class glj_top_scoreboard;
   function void record(logic [127:0] words[$], int unsigned index_now);
     glj_top_record got;
     glj_exp_record exp;
+    glj_exp_record acq_exp;
     string diff;
+    string problem;
     int ch;
     int stop_pos;
     int unsigned stop_made;
@@ -301,6 +374,21 @@ class glj_top_scoreboard;
         && got.gen == int'(model.chan[ch].gen)) begin
       model.chan[ch].resolve_arm(got.event_code == EV_STARTED);
       arms_resolved++;
+    end
+
+    // Start index of an acquisition, from its started event
+    if (got.kind == KIND_EVENT && got.event_code == EV_STARTED
+        && model.chan[ch].state == ST_ACQUIRE && !model.chan[ch].acq_origin_known
+        && got.gen == int'(model.chan[ch].gen)) begin
+      problem = model.chan[ch].set_origin(got.index);
+      if (problem != "") fail($sformatf("ch %0d: %s", ch, problem));
+    end
+
+    // Acquisition result: the model searches the capture that the design took
+    acq_exp = null;
+    if (got.kind == KIND_ACQ) begin
+      acq_exp = model.acq_record(ch, got.gen, got.acq, problem);
+      if (problem != "") fail($sformatf("ch %0d: %s in %s", ch, problem, got.describe()));
     end
 
     // Stopped event: the stopped run's unwritten records are dropped
@@ -348,6 +436,13 @@ class glj_top_scoreboard;
     end
     exp  = model.chan[ch].records.pop_front();
     diff = compare(exp, got);
+    if (acq_exp != null) begin
+      model.acq_outcome(ch, got.acq);
+      if (diff == "") begin
+        acq_matched++;
+        acq_per_ch[ch]++;
+      end
+    end
     if (diff != "") begin
       fail($sformatf(
            "ch %0d at index %0d:%s differ, expected %s, seen %s",
@@ -496,7 +591,7 @@ class glj_top_scoreboard;
     // The integrator is taken from two consecutive words when it can be. With AGC_KI zero it
     // stays zero, so every word shows the block's level error to within its rounding.
     if (blocks[found].ki != 0 && found == anchor_block[ch] + 1 && anchor_block[ch] >= 0
-        && !blocks[found].attack
+        && !blocks[found].attack && !blocks[found].step
         && gain_word > blocks[found].gain_min && gain_word < blocks[found].gain_max) begin
       integrator = real'(gain_word) - anchor_gain[ch]
           - real'(blocks[found].kp) * blocks[found].error / 256.0;

@@ -110,7 +110,7 @@ module tb_top #(
     int unsigned budget;
     glj_model model;
     glj_top_env env;
-    glj_top_ctrl_tests tests;
+    glj_top_acq_tests tests;
     string reason;
 
     if (!$value$plusargs("test=%s", test)) test = "one_channel";

@@ -12,7 +12,8 @@ model_TIMEOUT := 300
 
 # Functional tests against the model, default build
 TOP_TESTS := one_channel all_channels same_channel period_wrap agc_run backpressure reset_mid \
-  reprogram reset_all start_arm restarts apb_reads gain_backpressure rec_overflow irq
+  reprogram reset_all start_arm restarts apb_reads gain_backpressure rec_overflow irq agc_handoff \
+  restarts_acq rec_order start_acq_next
 
 define top_test
 TESTS += top_$(1)
@@ -24,6 +25,11 @@ endef
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(test))))
 
+# Acquisition against the model, default build
+ACQ_TESTS := acq_one acq_wrap acq_short acq_traffic acq_capture_stop acq_agc_step acq_all acq_retry
+
+$(foreach test,$(ACQ_TESTS),$(eval $(call top_test,$(test))))
+
 # Open-loop build without acquisition
 TESTS += top_one_channel_open top_all_channels_open
 top_one_channel_open_TOP := tb_top
@@ -34,3 +40,10 @@ top_all_channels_open_TOP := tb_top
 top_all_channels_open_FILES := $(TOP_TB_FILES)
 top_all_channels_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
 top_all_channels_open_ARGS := +test=all_channels
+
+# START_ACQ in the build without acquisition
+TESTS += top_start_acq_refused
+top_start_acq_refused_TOP := tb_top
+top_start_acq_refused_FILES := $(TOP_TB_FILES)
+top_start_acq_refused_FLAGS := -GACQ_EN=0 -GFLL_EN=0
+top_start_acq_refused_ARGS := +test=start_acq_refused

@@ -139,12 +139,27 @@ module glj_acq_decide
   // Positions
   // ==========================================================================
 
-  // Position 2 B0 + u modulo 4P, with 2 B0 below 4P and u below 4W <= 4P
-  logic [ACQ_POS_W:0] position_sum_r[ACQ_PEAKS];
+  // Position 2 B0 + u - 1 modulo 4P, with 2 B0 below 4P and u below 4W <= 4P.
+  // The quarter-chip is taken off because an ordinary cell of half-chip
+  // hypothesis D peaks for a pilot at code phase D/2 - 1/4.
+  logic [  ACQ_POS_W:0] position_sum_r  [ACQ_PEAKS];
+  logic [  ACQ_POS_W:0] position_wrapped[ACQ_PEAKS];
+  logic [  ACQ_POS_W:0] position_plain  [ACQ_PEAKS];
+  logic [ACQ_POS_W-1:0] position_last;
 
   always_ff @(posedge i_clk) begin
     for (int rank = 0; rank < ACQ_PEAKS; rank++) begin
       position_sum_r[rank] <= (ACQ_POS_W + 1)'(i_base2) + (ACQ_POS_W + 1)'(i_list[rank].quarter);
+    end
+  end
+
+  assign position_last = i_period4 - ACQ_POS_W'(1);
+
+  // sum - 4P - 1 is sum plus the complement of 4P
+  always_comb begin
+    for (int rank = 0; rank < ACQ_PEAKS; rank++) begin
+      position_wrapped[rank] = position_sum_r[rank] + ~((ACQ_POS_W + 1)'(i_period4));
+      position_plain[rank]   = position_sum_r[rank] - (ACQ_POS_W + 1)'(1);
     end
   end
 
@@ -155,10 +170,12 @@ module glj_acq_decide
           o_peaks[rank] <= '0;
         end else begin
           o_peaks[rank].energy <= i_list[rank].energy;
-          if (position_sum_r[rank] >= (ACQ_POS_W + 1)'(i_period4)) begin
-            o_peaks[rank].position <= ACQ_POS_W'(position_sum_r[rank] - (ACQ_POS_W + 1)'(i_period4));
+          if (position_sum_r[rank] == '0) begin
+            o_peaks[rank].position <= position_last;
+          end else if (position_sum_r[rank] > (ACQ_POS_W + 1)'(i_period4)) begin
+            o_peaks[rank].position <= ACQ_POS_W'(position_wrapped[rank]);
           end else begin
-            o_peaks[rank].position <= ACQ_POS_W'(position_sum_r[rank]);
+            o_peaks[rank].position <= ACQ_POS_W'(position_plain[rank]);
           end
         end
       end

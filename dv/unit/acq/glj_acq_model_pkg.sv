@@ -252,11 +252,13 @@ package glj_acq_model_pkg;
           outcome.cells++;
         end
         if (outcome.noise_sum > NOISE_MAX) outcome.noise_sum = NOISE_MAX;
+        // An ordinary cell peaks a quarter-chip below its hypothesis, the
+        // straddle cell on it
         position = 2 * modulo(outcome.base0 + h, half_period);
         if (outcome.str_ok[h] && (nc_str[h] > nc_ord[h])) begin
-          offer(list, nc_str[h], position + 1, ring);
+          offer(list, nc_str[h], position, ring);
         end else begin
-          offer(list, nc_ord[h], position, ring);
+          offer(list, nc_ord[h], modulo(position - 1, ring), ring);
         end
       end
 

@@ -155,10 +155,12 @@ package glj_acq_tb_pkg;
       return (2 * window + LAGS - 1) / LAGS;
     endfunction
 
-    // True position in quarter chips at S0
+    // Code phase of the pilot at S0 in quarter-chips. A chip held on two
+    // samples is centred between them, so half-chip m sits at phase m/2 - 1/4.
     function longint true_position(longint base0);
-      return (2 * ((base0 + h_true) % (2 * longint'(code.period))) + quarter) %
-          (4 * longint'(code.period));
+      longint ring;
+      ring = 4 * longint'(code.period);
+      return (2 * ((base0 + h_true) % (2 * longint'(code.period))) + quarter - 1 + ring) % ring;
     endfunction
   endclass
 

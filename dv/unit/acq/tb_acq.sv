@@ -370,6 +370,7 @@ module tb_acq
     glj_acq_result_t actual;
     longint latency;
     longint true_pos;
+    longint miss;
 
     expected = AcqModel::run(command, s.code, s0_seen, raw_i, raw_q);
     actual   = results.pop_front();
@@ -429,12 +430,14 @@ module tb_acq
                s.batches() * ACQ_BATCH_CLOCKS
                ));
 
-    // The pilot itself must be found when it is strong
+    // A strong pilot must be found at its own code phase. A pilot between two
+    // hypotheses may fall on a missing straddle cell at a batch or window
+    // edge, so it is allowed one quarter-chip.
     true_pos = s.true_position(expected.base0);
+    miss = ring_distance(expected.peaks[0].position, true_pos, 4 * longint'(s.code.period));
     if (s.sanity) begin
       test.check(
-          expected.detected && (ring_distance(
-          expected.peaks[0].position, true_pos, 4 * longint'(s.code.period)) < 4), $sformatf(
+          expected.detected && (miss <= longint'(s.quarter)), $sformatf(
           "%s: model peak at %0d, pilot at %0d", s.label, expected.peaks[0].position, true_pos));
     end
     if (actual.detected) detections++;

@@ -1,0 +1,28 @@
+# ============================================================================
+# acquisition.mk
+# Use case 3 acquisition trials and their theory figures
+# ============================================================================
+
+UC3_ROOT ?= build/vuc3
+UC3_JOBS ?= 2
+UC3_SEED ?= 1
+UC3_CARRIER ?= 0
+UC3_FILES := dv/acquisition/files.f
+UC3_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -O3 \
+  --x-assign fast --x-initial fast --timescale 1ns/1ps -j 4 -CFLAGS -O2 rtl/lint_waivers.vlt
+UC3_SIM := $(UC3_ROOT)/obj/sim
+
+.PHONY: uc3 uc3-build acq_theory
+
+uc3-build:
+	@mkdir -p $(UC3_ROOT)
+	@verilator $(UC3_FLAGS) -f $(UC3_FILES) --top-module tb_acquisition \
+	  --Mdir $(UC3_ROOT)/obj -o sim > $(UC3_ROOT)/build.log 2>&1 \
+	  || { echo "FAIL uc3 build (log: $(UC3_ROOT)/build.log)"; exit 1; }
+
+uc3: uc3-build
+	@python3 dv/acquisition/acquisition.py --sim $(UC3_SIM) --out $(UC3_ROOT) \
+	  --jobs $(UC3_JOBS) --seed $(UC3_SEED) --carrier $(UC3_CARRIER)
+
+acq_theory:
+	@python3 dv/theory/acq_theory.py
