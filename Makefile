@@ -20,29 +20,32 @@ BUILDS := default acq0_fll0
 BUILD_PARAMS_default :=
 BUILD_PARAMS_acq0_fll0 := ACQ_EN=0 FLL_EN=0
 
-.PHONY: help ci lint test elab synth clean
+.PHONY: help ci lint test coverage elab synth clean
 
 help:
 	@echo "make lint          Verilator and slang lint, every shipped build"
 	@echo "make test          every unit and top test, summary in build/test/summary.txt"
 	@echo "make test-NAME     one test, for example test-common_fifo"
+	@echo "make coverage      line, branch and cover point figures of the last make test"
 	@echo "make elab          Yosys structural checks, every shipped build"
 	@echo "make synth         OpenROAD synthesis and floorplan, every shipped build"
 	@echo "make formal        SymbiYosys proofs of the FIFO, head, jump arbiter and record path"
 	@echo "make xstart        Icarus run of glj_top from unknown state through reset"
 	@echo "make mutants       planted-fault runs of dv/mutants/mutants.tsv"
-	@echo "make ci            lint, test, elab, formal, xstart and mutants in that order"
+	@echo "make mutants-eqy   eqy proofs of the mutants judged equivalent"
+	@echo "make ci            lint, test, coverage, elab, formal, xstart and mutants in that order"
 
 ci:
 	$(MAKE) lint
 	$(MAKE) test
+	$(MAKE) coverage
 	$(MAKE) elab
 	$(MAKE) formal
 	$(MAKE) xstart
 	$(MAKE) mutants
 
 clean:
-	rm -rf build/lint build/test build/elab build/synth build/formal build/mutants
+	rm -rf build/lint build/test build/coverage build/elab build/synth build/formal build/mutants
 
 # ============================================================================
 # Lint
@@ -85,13 +88,22 @@ TEST_ROOT ?= build/test
 VERILATOR_TEST_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR \
   --x-assign unique --x-initial unique --timescale 1ns/1ps -j 0 $(WAIVERS)
 
+# Line, branch and cover property counts, one coverage.dat per test
+COVERAGE ?= 1
+COVERAGE_FLAGS := --coverage-line --coverage-user
+ifeq ($(COVERAGE),1)
+VERILATOR_TEST_FLAGS += $(COVERAGE_FLAGS)
+coverage_args = +verilator+coverage+file+$(TEST_ROOT)/$(1)/coverage.dat
+endif
+
 test_file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 
 # Command for one test, with its own seed, flags and plusargs
 define test_command
+rm -f $(TEST_ROOT)/$(1)/coverage.dat; \
 scripts/run_test.sh $(1) $(or $($(1)_TOP),tb_$(1)) $(or $($(1)_SEED),$(TEST_SEED)) \
   $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)) $(TEST_ROOT)/$(1) -- $(VERILATOR_TEST_FLAGS) \
-  $(call test_file_args,$($(1)_FILES)) $($(1)_FLAGS) -- $($(1)_ARGS)
+  $(call test_file_args,$($(1)_FILES)) $($(1)_FLAGS) -- $($(1)_ARGS) $(call coverage_args,$(1))
 endef
 
 TEST_RESULTS := $(addprefix test-result-,$(TESTS))
@@ -110,6 +122,18 @@ test-%:
 	@$(if $(filter $*,$(TESTS)),,echo "no test named $*"; exit 1)
 	@$(call test_command,$*)
 	@grep -q '^PASS ' $(TEST_ROOT)/$*/result
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+COVERAGE_ROOT ?= build/coverage
+
+# Merges the coverage.dat files of the last make test, which must have run
+# with COVERAGE=1
+coverage:
+	@scripts/coverage.py --tests-root $(TEST_ROOT) --out $(COVERAGE_ROOT) \
+	  --config dv/coverage $(TESTS)
 
 # ============================================================================
 # Elaboration checks
@@ -186,9 +210,11 @@ mutants:
 # ============================================================================
 
 include dv/accuracy/accuracy.mk
+include dv/acquisition/acquisition.mk
 
 # ============================================================================
 # Formal proofs and the X-start run
 # ============================================================================
 
 include formal/formal.mk
+include formal/eqy/eqy.mk

@@ -37,8 +37,8 @@ The table below lists the faults of the first review.
      - Index, run mode, generation, armed start and AGC enable are reset flops
        in glj_head. The index counts every accepted sample. A start clears the
        interpolator history.
-     - ``top_reset_mid``, ``top_reset_all``, ``head``; the Icarus run from X is
-       not yet part of the suite
+     - ``top_reset_mid``, ``top_reset_all``, ``head``; ``make xstart`` (the
+       Yosys netlist of the RTL in Icarus from unknown state)
    * - 1.2
      - A handoff start index taken from the next sample after the search moved
        with other channels' jump traffic, so an acquired channel's records
@@ -46,8 +46,8 @@ The table below lists the faults of the first review.
      - Serious
      - Handoff at a fixed distance from the capture, replica lane first on the
        jump engine.
-     - Not tested yet; planned: identical acquisition records with and
-       without START_AT traffic on other channels
+     - ``top_acq_traffic`` (identical acquisition records with and without
+       START_AT traffic on other channels)
    * - 1.3
      - An armed start compared late in the pipeline could be missed, fire
        2^32 samples later, or be both taken and refused, and an unsigned
@@ -64,14 +64,17 @@ The table below lists the faults of the first review.
      - 4-bit generation changed by every start and stop, carried by jumps,
        segments, table entries and records, stale work dropped.
      - ``ctrl`` (STOP at each step of a start and of an acquisition),
-       ``top_restarts`` (sixteen quick restarts)
+       ``top_restarts`` (sixteen quick restarts), ``top_restarts_acq`` (STOP
+       with a capture, search and handoff in flight, sixteen quick restarts
+       in acquire)
    * - 1.5
      - A capture whose channel stops sending held the acquisition engine for
        ever, and STOP acted only at the channel's next sample.
      - Serious
      - STOP acts at once in glj_ctrl; capture timeout in glj_acq.
      - ``ctrl`` (STOP with the channel queued, in capture and in search),
-       ``acq_control`` (capture timeout, STOP at five points)
+       ``acq_control`` (capture timeout, STOP at five points),
+       ``top_acq_capture_stop`` (timeout, STOP, next queued channel acquires)
    * - 1.6
      - The last pull-in FLL update landed inside the first track interval, so
        the NCO frequency changed within it.
@@ -105,8 +108,8 @@ The table below lists the faults of the first review.
      - Serious
      - Straddle cells, threshold for the larger cell count, capture shift from
        the AGC setpoint, loss budget in the specification.
-     - ``acq_search`` for the cells and threshold; the use case 3 runs are not
-       written yet
+     - ``acq_search`` for the cells and threshold; ``make uc3`` (95 of 100
+       acquired at -20 dB, one false alarm in 100 searches)
    * - 1.11
      - APB reads stealing pipeline read ports held tready low half the time.
      - Serious
@@ -143,20 +146,21 @@ The table below lists the faults of the first review.
        but were listed as two peaks.
      - Minor
      - Peak distance modulo 2P.
-     - ``acq_codes`` (pilot across the window wrap, P = 127)
+     - ``acq_codes`` (pilot across the window wrap, P = 127), ``top_acq_wrap``
    * - 1.17
      - Periods below 256 were refused and the handoff sum could need three
        subtractions.
      - Minor
      - Any period from 2, partial windows, offset reduced modulo 2P.
-     - ``top_period_wrap`` (P = 3, 127 and 1,000; fails on P = 3, listed),
-       ``acq_codes`` (P = 2, 3 and 127)
+     - ``top_period_wrap`` (P = 3, 127 and 1,000), ``acq_codes`` (P = 2, 3
+       and 127), ``top_acq_short`` (P = 127 at the top level)
    * - 1.18
      - A handoff that reinitialised all contexts reset the AGC as pull-in
        began.
      - Minor
      - The AGC runs on its own enable, independent of starts.
-     - ``top_agc_run``; continuity through a handoff is not tested yet
+     - ``top_agc_run``, ``top_agc_handoff`` (gain words continuous across a
+       handoff)
    * - 1.19
      - With correlated noise a 64-sample block has a log-of-mean bias of about
        -0.064 dB.
@@ -214,8 +218,9 @@ The table below lists the cases of the second review.
      - Straddle energies are scaled by the noise-power ratio before the
        noncoherent sums, peak list and noise floor (specification, acquisition
        section).
-     - ``acq_search`` checks the scaled energies against the model; use case
-       3 runs not written yet
+     - ``acq_search`` checks the scaled energies against the model;
+       ``top_acq_one`` against the top-level model; ``make uc3`` (95 of 100,
+       one false alarm in 100)
    * - 2.4
      - A stalled gain word must either change while TVALID is high, which
        AXI4-Stream forbids, or arrive with an expired index and wait 2^16

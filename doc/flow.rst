@@ -31,6 +31,10 @@ The targets and their pass criteria are listed in the following table.
    * - ``make test``
      - Verilator 5.052
      - Every test prints ``PASS``, apart from listed known failures
+   * - ``make coverage``
+     - verilator_coverage on the data of the last ``make test``
+     - Lines and branches reach 90 % and every cover point of the test plan
+       is hit, apart from the accepted misses of dv/coverage/known_misses.tsv
    * - ``make elab``
      - Yosys with ``read_slang``
      - No latch, logic loop, multiply driven net, undriven net, initial
@@ -45,18 +49,19 @@ The targets and their pass criteria are listed in the following table.
        unknown state, in both builds
    * - ``make mutants``
      - Verilator, the tests of dv/mutants/mutants.tsv
-     - Every planted fault is killed by its test, apart from those listed in
+     - Every planted fault is killed by its test or proved equivalent by
+       its eqy proof in formal/eqy, apart from those listed in
        dv/mutants/known.tsv and at most two waivers
    * - ``make synth``
      - OpenROAD flow, ASAP7
      - Synthesis and floorplan finish for each build
    * - ``make ci``
      - All of the above but synthesis
-     - ``lint``, ``test`` and ``elab`` pass, run in that order
+     - ``lint``, ``test``, ``coverage``, ``elab``, ``formal``, ``xstart`` and
+       ``mutants`` pass, run in that order
 
 Continuous integration runs ``bash .ci/run``, which installs what is missing
-and then runs ``lint``, ``test`` and ``elab``. Its last line is the test
-count.
+and then runs the targets of ``make ci``. Its last line is the test count.
 
 2. Lint
 =======
@@ -107,7 +112,11 @@ the variables below for each test.
 -----------------
 
 Each test is built with ``--binary --timing --assert -Wall -Wno-fatal
---x-assign unique --x-initial unique`` in ``build/test/<test>`` and run with
+--x-assign unique --x-initial unique`` and, unless ``COVERAGE=0`` is given,
+with line and cover-property coverage. Tests with the same top and options
+share one simulator in ``build/test/.builds``, which is rebuilt when an
+option changes or a file in Verilator's dependency list is newer than the
+binary. Each test runs in ``build/test/<test>`` with
 ``+verilator+rand+reset+2``, ``+seed=N`` and ``+testname=<test>``. The seed
 is fixed per test, so a failure can be reproduced with ``make test-<test>``.
 A testbench must print exactly one line ``PASS <test>`` or

@@ -279,10 +279,16 @@ that enters lost goes on to acquire (section 11.5).
 
 START_ACQ starts a blind acquisition of the channel (ACQ_EN = 1). It is
 accepted only in idle and lost, with a valid configuration and a valid
-acquisition window (section 9.3). The channel enters acquire and starts on
-its next sample, whatever its index, with local code phase 0. It is then
-searched, and a detection hands it off to pull-in at a sample index and code
-phase derived from the search (section 11).
+acquisition window (section 9.3). The channel enters acquire at once and
+starts, whatever the sample index, with local code phase 0. The start is
+loaded like the arm of a START_AT without its jump: with no other start
+queued, the first sample of the channel transferred on s_axis_sample 15 or
+more clocks after the APB access phase starts the channel, and its index is
+S_A. Earlier samples advance the channel's index only. Each START_ACQ queued
+ahead adds 14 clocks, a START_AT ahead adds its jump load (section 5.3), and
+a pending handoff goes first. The channel is then searched, and a detection
+hands it off to pull-in at a sample index and code phase derived from the
+search (section 11).
 
 6. Sample processing
 ====================
@@ -407,9 +413,16 @@ zero in acquire and is saturated to ±2^-3 sample per chip, and I is clamped
 to the same range. In fixed point, with D in units of 2^-15, I is kept
 exactly in units of 2^-44 sample per chip (its increment is DLL_KI · D), and
 r in units of 2^-24 is floor(I · 2^24) + floor(DLL_KP · D / 2^12). Flooring
-each increment of I instead would bias it towards negative rates. A new run restarts I at zero: the first
-discriminator of a new generation, or a segment 0 that does not follow the
-same run's segment 65,535.
+each increment of I instead would bias it towards negative rates. A new run
+restarts I at zero: the first discriminator of a new generation, or a
+segment 0 that does not follow the same run's segment 65,535.
+
+With the reset gains (section 9.1) and a pull-in of 32 segments, a code
+Doppler of ±10 ppm leaves a mean lag of about 0.03 chip over the first track
+interval and 0.002 chip over the second. The coherent residual of
+section 7.5 corrects such a lag on long codes, but not fully on a truncated
+period of a few chips, whose correlation differs from the one DISC_GAIN
+assumes.
 
 7.4 FLL
 -------
@@ -490,21 +503,58 @@ samples (128 to 1,024) of the channel's input:
 and its level in 1/64 dB, lev = 64 · 10 log10(P_B), computed by log2 with
 a leading-one detector and a 64-entry table interpolated linearly. Blocks
 start at the sample on which the enable is first seen. The error is
-e = AGC_SETPOINT - lev (1/64 dB). If more than AGC_SAT_LIMIT component values
-of the block were at full scale (+32767 or -32768), the update is
--AGC_ATTACK_STEP instead of the loop below. Otherwise, with an integrator J,
+e = AGC_SETPOINT - lev (1/64 dB). Every block makes exactly one of the
+following updates, the first that applies:
+
+* Attack, when the count S of component values of the block at full scale
+  (+32767 or -32768) is above AGC_SAT_LIMIT, sets
+  g = g + min(e - floor(192 S / L), -AGC_ATTACK_STEP).
+* Step, when the magnitude of e is above 128 (2 dB), sets g = g + e.
+* Loop, in every other block, updates an integrator J and g as follows.
 
    J = J + AGC_KI · e · 2^-16
-   g = g + AGC_KP · e · 2^-8 + J
+   g = g + floor(AGC_KP · e · 2^-8) + floor(J)
 
-and g is saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]. g starts at zero when the
-AGC is enabled. The channelizer applies 10^(g/(64 · 20)) to the amplitude.
+J is left unchanged by attack and step blocks. After every update g is
+saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]. g starts at zero when the AGC is
+enabled. The channelizer applies 10^(g/(64 · 20)) to the amplitude.
+
+An attack or step block realigns the blocks of its channel to the apply
+index A formed for its word (section 8.2, before any late re-stamp), so the
+next block is measured wholly at the new gain. The channel's samples whose
+index m has (m - A) mod 2^16 >= 2^15 are not measured, and the first sample
+with (m - A) mod 2^16 < 2^15 starts a new block.
+
+The recommended loop gains for each block length are listed in the
+following table. The reset values of AGC_CFG and AGC_GAINS are the row for
+AGC_BLOCK_LOG2 = 8.
+
+.. list-table:: Recommended loop gains
+   :header-rows: 1
+
+   * - AGC_BLOCK_LOG2
+     - AGC_KP
+     - AGC_KI
+   * - 7
+     - 64
+     - 0
+   * - 8
+     - 96
+     - 0
+   * - 9
+     - 192
+     - 0
+   * - 10
+     - 256
+     - 0
 
 The level is rounded half up to an integer 1/64 dB, and a block sum of zero
-is taken as one. J is kept to 2^-16 of the gain unit and saturated to 18
-integer bits. AGC_BLOCK_LOG2 outside 7 to 10 is clamped to that range. The
-enable is seen through the channel's samples: the first enabled sample clears
-g, J and the counters and starts the first block.
+is taken as one. The step test and the attack use the rounded level. J is
+kept to 2^-16 of the gain unit, so its fraction carries from block to block, and is
+saturated to 18 integer bits (-2^17 to 2^17 - 2^-16).
+AGC_BLOCK_LOG2 outside 7 to 10 is clamped to that range. The enable is seen
+through the channel's samples: the first enabled sample clears g, J, the
+counters and a pending realignment, and starts the first block.
 
 8.2 Gain words
 --------------
@@ -586,12 +636,12 @@ global registers are listed below.
    * - 0x024
      - DLL_KP
      - RW
-     - 256
+     - 1024
      - [15:0]
    * - 0x028
      - DLL_KI
      - RW
-     - 200
+     - 4096
      - [15:0]
    * - 0x02C
      - FLL_KP_PULLIN
@@ -652,7 +702,7 @@ global registers are listed below.
      - AGC_GAINS
      - RW
      - 0x00000060
-     - AGC_KP [15:0], AGC_KI [31:16]
+     - AGC_KP [15:0], AGC_KI [31:16] (settings per block length in section 8.1)
    * - 0x060
      - AGC_SAT
      - RW
@@ -1009,7 +1059,15 @@ sample of the channel. A value of zero disables the limit.
 
 A window of W chips (1 to min(4,096, P)) from offset W0 = CH_START_CHIP is
 searched in batches of 256 half-chip hypotheses with 256-chip coherent and
-16-fold noncoherent integration. Each cell energy and each straddle energy
+16-fold noncoherent integration. W0 counts chips of the local code, which
+has phase 0 at S_A. Hypothesis j (0 to 2W - 1) is the half-chip
+H = (2 W0 + h0 + j) mod 2P, and it multiplies sample m of the capture
+(0 to 8,191) by chip floor((H + m) / 2) mod P of the code.
+
+Because the replica holds each chip for two samples, the cell of hypothesis
+H matches best a pilot whose code phase at S0 is H/2 - 1/4 chip. Its
+position is therefore 2H - 1 quarter-chips, and the straddle cell of
+hypotheses H - 1 and H is at 2H - 2, both modulo 4P. Each cell energy and each straddle energy
 (the sum of two neighbouring correlators) enters one peak list, one noise
 floor and one threshold. Because neighbouring correlators share about 0.69
 of their noise, a straddle cell has about 3.4 times the noise power of an

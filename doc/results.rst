@@ -20,17 +20,18 @@ tables. Each target prints its figures with PASS or FAIL and writes them to
 1. Results
 ==========
 
-The DLL integrator was changed after the runs below to keep the fraction of
-its increments. ``make uc1`` and ``make uc2`` were repeated on the changed
-design (seed 1): frequency RMS 1.386 Hz = 1.043 x CRB with every run clean
-against the model and a design-to-model ratio of 1.0000, code-phase RMS
-0.01216 chip, and the two-ray records within 0.00003 chip of the model. The
-table below holds the figures of the earlier design, which still stand for
-``uc1_open``, ``uc4`` and ``corners``.
-
-The figures of the last run (seed 1) are listed below against the
-requirements. Every run also checks each record against the model with the
-tolerances of the verification plan, and no run was clean (section 4).
+The figures of the last runs (seed 1) are listed below against the
+requirements. The DLL figures were measured with the reset gains of this
+release (DLL_KP 1,024, DLL_KI 4,096), written by the testbench
+(``ACC_PLUSARGS="+dll_kp=1024 +dll_ki=4096"``) before they became the reset
+values, and the AGC figures with the gains of section 8.1 of the
+specification. Every run also checks each record against the model with the
+tolerances of the verification plan. Every run below was clean except two of
+the four ``uc4`` runs, which were clean with the earlier DLL gains of 256
+and 200 and, with the reset gains of this release, each show one or two track
+records whose frequency differs from the model's (for example block length
+1,024, channel 13, interval 1: -142,639,958 against -142,639,411.7). The
+settling and steady-error figures of ``uc4`` are the same with both gains.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -41,39 +42,39 @@ tolerances of the verification plan, and no run was clean (section 4).
      - Make target
    * - Frequency RMS error, default build
      - 1.15 x CRB
-     - 1.387 Hz = 1.044 x CRB (1.329 Hz)
+     - 1.377 Hz = 1.037 x CRB (1.329 Hz)
      - ``uc1``
    * - Frequency RMS, design over model, default build
      - 1 ± 0.05
-     - 1.0010
+     - 1.0000
      - ``uc1``
    * - Frequency RMS error, ACQ_EN = 0, FLL_EN = 0
      - 1.15 x CRB
-     - 1.433 Hz = 1.069 x CRB (1.341 Hz)
+     - 1.424 Hz = 1.062 x CRB (1.341 Hz)
      - ``uc1_open``
    * - Frequency RMS, design over model, ACQ_EN = 0, FLL_EN = 0
      - 1 ± 0.05
-     - 1.0008
+     - 1.0000
      - ``uc1_open``
    * - Code phase RMS error, fractional delays swept
      - 1/64 chip
-     - 0.01256 chip (1/79.6)
+     - 0.01291 chip (1/77.5)
      - ``uc2``
    * - Two-ray code phase, largest distance from the model
      - 1/128 chip
-     - 0.0311 chip (FAIL)
+     - 0.00007 chip
      - ``uc2``
-   * - Settling after a 30 dB step, worst, L = 128
+   * - Settling after a 30 dB step, worst, L = 128, 256
      - 500 µs
-     - 499 µs
+     - 340, 357 µs
      - ``uc4``
-   * - Settling after a 30 dB step, worst, L = 256, 512, 1,024
+   * - Settling after a 30 dB step, worst, L = 512, 1,024
      - 500 µs
-     - 657, 891, 1,957 µs (FAIL)
+     - 523, 723 µs (FAIL)
      - ``uc4``
    * - Mean steady error, L = 128, 256, 512, 1,024
      - 0.05 dB
-     - +0.007, -0.010, -0.018, -0.022 dB
+     - +0.002, -0.010, -0.008, -0.006 dB
      - ``uc4``
    * - Lock lost or lock flag falling after the steps
      - none
@@ -81,19 +82,20 @@ tolerances of the verification plan, and no run was clean (section 4).
      - ``uc4``
    * - Unwrap at 0.30 to 0.36 turn per segment, worst error
      - 5 x CRB, no slip
-     - 2.21 x CRB, largest residual 0.4997 turn
+     - 2.13 x CRB, largest residual 0.4997 turn
      - ``corners``
    * - Truncated periods with ±10 ppm code Doppler, worst code phase error
      - 1/64 chip
-     - 0.410 chip, model 0.368 chip (FAIL)
+     - 0.0925 chip at a period of 3 chips (FAIL), 0.0052 chip at the
+       other periods, model within 0.00002 chip
      - ``corners``
    * - ±10 ppm code Doppler over 900 segments, worst code phase error
      - 1/64 chip
-     - 0.0168 chip, model 0.0084 chip (FAIL)
+     - 0.0055 chip, model within 0.00001 chip
      - ``corners``
 
-Use case 3 (acquisition) is not measured, because acquisition is not built in
-this release. Use case 5 belongs to the top-level tests.
+Use case 3 (acquisition) is measured by its own runs (section 6). Use case 5
+belongs to the top-level tests.
 
 2. Conditions
 =============
@@ -170,9 +172,10 @@ both judged against the truth.
 2.3 Level steps
 ---------------
 
-Use case 4 runs 32 channels per block length at -17 dB with the AGC at its
-reset settings (``AGC_KP`` = 256, ``AGC_KI`` = 0, 3 dB attack above 16
-full-scale values) and ``INTERVAL_N`` = 32. Each channel starts 5 dB either
+Use case 4 runs 32 channels per block length at -17 dB with ``AGC_KP`` set
+to the recommended gain of the block length (64, 96, 192 and 256 for 128 to
+1,024 samples), ``AGC_KI`` = 0, the reset attack settings (3 dB attack above
+16 full-scale values) and ``INTERVAL_N`` = 32. Each channel starts 5 dB either
 side of the setpoint level, steps up by 30 dB 60,000 samples after its
 start and back down 40,000 samples later. The output power is the
 channelizer's mean power (signal plus noise) times the gain in force, sample
@@ -203,8 +206,9 @@ The corner runs are listed below.
      - Default
      - 16 at Ec/N0 -3 dB, code Doppler ±10 ppm, six intervals of 150
 
-The second-order unwrap tracker pulls in from a cold start up to about
-0.365 turn per segment, so the unwrap corner stays below that. Its residual
+The corner runs use DLL_KP = 1,024 and DLL_KI = 4,096. The second-order
+unwrap tracker pulls in from a cold start up to about 0.365 turn per
+segment, so the unwrap corner stays below that. Its residual
 then reaches nearly half a turn in the first segments.
 
 3. Reference model against theory
@@ -241,11 +245,15 @@ assumes.
 4. Design against the model
 ===========================
 
-The design meets the frequency figures and matches the model's RMS to 0.1%,
-but its records differ from the model's beyond the tolerances of the
-verification plan. The cases below are all taken with seed 1.
+The cases below were found with seed 1 on the design before its DLL
+integrator kept the fraction of its increments. That design met the
+frequency figures and matched the model's RMS to 0.1%, but its records
+differed from the model's beyond the tolerances of the verification plan.
+Every run of the current design listed in section 1 is clean against the
+model. The cases are kept because the ports alone do not show which of them
+the integrator change removed.
 
-.. list-table:: Suspected design failures
+.. list-table:: Design against the model before the integrator change
    :header-rows: 1
 
    * - Case
@@ -269,14 +277,6 @@ verification plan. The cases below are all taken with seed 1.
      - Code phase of intervals 0 to 4
      - -0.006, -0.016, -0.020, -0.024, -0.026 chip away, so the design's
        DLL settles on another point
-   * - ``corners`` code Doppler, channel 13 at -10 ppm, interval 2,
-       ``S_ref`` 210170
-     - 6777.6181 chip (truth 6777.6197)
-     - 6777.6030 chip. Every channel at -10 ppm reads 0.005 to 0.015 chip
-       low, and the +10 ppm channels agree within 0.005 chip.
-   * - ``corners`` code Doppler, channel 8, interval 0
-     - Mean prompt magnitude 602.1
-     - 612, with the DLL lagging about 0.17 chip
    * - Every START_AT and STOP (for example 0x00000001 to 0x800)
      - PSLVERR 0
      - PSLVERR 1, although the command takes effect
@@ -287,15 +287,27 @@ responds differently while lagging. The coherent residual hides the offset
 at high SNR on a single ray, and shows it at -17 dB, on two rays and under
 code Doppler.
 
+The code Doppler cases of the earlier corner runs came from the integrator
+that floored its increments, and the changed design follows the model there.
+
 Two results are properties of the specified loops rather than of the design.
-With the reset DLL gains, ±10 ppm of code Doppler leaves the DLL lagging by
-up to 0.22 chip for about 60 ms, and with a period of 3 chips the coherent
-residual cannot correct that lag (the model misses by 0.37 chip). With
-``AGC_KP`` = 256 the AGC corrects the whole error in one block, but the gain
-applies 256 samples after the block, so the next blocks still see the old
-gain. At 128 and 256 samples the loop rings, and 54% and 25% of the steady
-samples lie outside 0.25 dB. At 1,024 samples the 3 dB attack and the mixed
-blocks stretch the settling to 2 ms.
+With DLL gains of 256 and 200, ±10 ppm of code Doppler left the DLL lagging
+by up to 0.23 chip for tens of milliseconds. The coherent residual removes
+such a lag on long codes but not on a truncated period of a few chips, whose
+correlation differs from the one DISC_GAIN assumes, and at a period of
+3 chips the model missed by 0.37 chip. At 1,024 and 4,096 the first interval
+of that channel (-10 ppm) still misses by 0.093 chip and the second by
+0.029 chip. Gains of 4,096 and 16,384 leave 0.025 chip, and a DLL_KP of
+2,048 already takes the design and the model more than 8.7 NCO units apart
+on two-ray records at -17 dB. With
+blocks of 512 and 1,024 samples the AGC settles a 30 dB step in two
+corrections and a finishing one. Each correction lands a block plus 256
+samples after the last, so at 1,024 samples only three fit in 500 µs. The
+level of a 1,024-sample block of filtered noise spreads by about 0.19 dB,
+so the finishing correction falls outside 0.25 dB about once in five, and the
+channels that need a fourth settle in 723 µs. Every channel of a run steps at
+the same point of its block, so a run measures a single step phase per block
+length.
 
 5. Runs
 =======
@@ -322,5 +334,145 @@ The runs behind this document were made with the commands below, on a shared
    * - ``make accuracy``
      - All of the above in turn
 
-The variables ``ACC_JOBS`` (parallel simulations, 4) and ``ACC_SEED`` (1) can
-be set on the command line. Only seed 1 has been run.
+The variables ``ACC_JOBS`` (parallel simulations, 4), ``ACC_SEED`` (1) and
+``ACC_PLUSARGS`` (plusargs for every run, none) can be set on the command
+line. ``+dll_kp`` and ``+dll_ki`` write the DLL gains before the channels
+start. Only seed 1 has been run.
+
+6. Blind acquisition
+====================
+
+Use case 3 is measured on ``glj_top`` in Verilator by ``make uc3``. Each
+trial programs one channel, writes START_ACQ and judges the channel's first
+acquisition record. A trial is acquired when the record is detected and the
+position of peak 0 lies within half a chip of the true code phase at S0, on
+the circle of the period. Every noise-only search that is detected counts as
+a false alarm. ``make uc3`` prints both counts with PASS or FAIL and appends
+them to ``build/vuc3/results.txt``. It takes 6 to 9 minutes with two
+simulations in parallel on the shared machine. The figures of the last run
+(seed 1) are listed below with the predictions of section 6.2.
+
+.. list-table:: Acquisition figures
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Predicted
+   * - Trials acquired in one dwell, of 100
+     - at least 95
+     - 95 (PASS)
+     - 96.2 (analytic), 96.9 (Monte Carlo)
+   * - False alarms in 100 noise-only searches
+     - at most 1
+     - 1 (PASS)
+     - 0.99 (independent cells), 0.90 (Monte Carlo)
+   * - Position of peak 0 less the true code phase, detected trials
+     - within half a chip
+     - +0.0004 chip mean, -0.225 to +0.229 chip
+     - 0 mean, within a quarter chip
+
+The target is met on seed 1 with no margin. Each of the five misses has its
+peak 0 within half a chip of the true phase, with E0 · cells / noise sum from
+2.347 to 2.551, below the threshold of 2.578. At the predicted probabilities
+a run of 100 trials falls below 95 acquisitions once in 6 (analytic) to once
+in 11 (Monte Carlo), and a correct design raises more than one false alarm in
+100 searches about once in 4.
+
+6.1 Conditions
+--------------
+
+The trial conditions are listed below.
+
+.. list-table:: Acquisition trial conditions
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Ec/N0
+     - -20 dB, AWGN shaped by the channelizer's RRC filter
+   * - Carrier offset
+     - 0 Hz with a random phase, ``CH_NCO_FREQ`` = 0. The requirements give
+       no offset range for acquisition.
+   * - Code
+     - Full-period LFSR pair of degree 12 to 18 (4,095 to 262,143 chips), no
+       code Doppler
+   * - Window
+     - 1,024 chips from a random offset W0. The true code phase at S_A is
+       uniform over W0 to W0 + 1,023.5 chips.
+   * - Level
+     - -15 dBFS, AGC off, so the reset ``AGC_SETPOINT`` gives shift 11 and a
+       noise deviation of 2.01 steps
+   * - Registers
+     - Reset values, except ``ACQ_CFG`` = 0 (no retry, no re-acquisition).
+       ``ACQ_THRESHOLD`` keeps its reset value 0x2940.
+   * - Noise-only searches
+     - The same draws with the pilot switched off, 100 trials
+
+Up to 32 channels are started in one batch with the input held. After
+4,096 clocks every channel takes one sample in channel order, so the channels
+join the queue in that order, and the batch then shares the stream in random
+runs for 4,096 clocks, which makes S0 differ from S_A. The channel at the head
+of the queue is then fed alone until 9,216 of its samples have passed since
+the search ahead of it ended, and the input rests during the search. A
+detected channel is stopped after its record, so the handoff is not part of
+these runs. Each record is also checked for its attempt number, for h0
+against S0 and S_A, and for the index of the started event.
+
+6.2 Theory
+----------
+
+``make acq_theory`` runs ``dv/theory/acq_theory.py``, which checks the
+threshold against its formula and predicts the counts. The gamma(16, 1/16)
+upper quantile at 0.01 / 4,088 is 2.57803, which rounds to 0x2940 in Q4.12,
+so the reset value agrees with the specification. With independent cells the
+false-alarm probability of a 1,024-chip search is 0.0099.
+
+The losses are referred to 256 Ec/N0 per dump, and they are listed below.
+That reference is not a bound here, because the noise is shaped by the same
+RRC as the pilot and a whitening filter would reach 1.22 times it.
+
+.. list-table:: Loss budget at -20 dB Ec/N0
+   :header-rows: 1
+
+   * - Item
+     - dB
+   * - Ordinary cell at its best alignment, a quarter chip before its
+       hypothesis phase
+     - +0.34
+   * - Ordinary cells alone, mean and worst over the true offset
+     - +0.05, -0.60
+   * - Ordinary and straddle cells, mean and worst over the true offset
+     - +0.18, +0.01
+   * - 4-bit capture with shift 11
+     - -0.05
+   * - Carrier of 2 kHz over a 256-chip dump (0 Hz in the runs)
+     - -0.26
+
+With 16 dumps a cell energy over its noise mean follows a noncentral
+chi-square distribution of 32 degrees of freedom. Averaged over the true
+offset, the best cell within half a chip crosses the threshold with
+probability 0.962 at 0 Hz and 0.938 at 2 kHz. A Monte Carlo of 2,000 whole
+searches at the correlator level, which keeps the correlation of neighbouring
+cells and the window's own noise floor, detects with probability 0.973 and
+raises a false alarm with probability 0.009 per search.
+
+6.3 Design against the specification
+------------------------------------
+
+The first runs found the positions of every peak a quarter chip above the
+true code phase (mean +0.250 chip, trial 49 on channel 17 at 15255.00 chip
+against 15254.52). The design reported the half-chip of each hypothesis,
+while a cell matches best a pilot a quarter chip earlier because the replica
+holds each chip for two samples. Section 11.3 of the specification now gives
+the positions as 2H - 1 quarter-chips for a cell and 2H - 2 for a straddle,
+and the figures above are from the corrected design. A run with carrier
+offsets uniform within ±2 kHz (``make uc3 UC3_CARRIER=2000``), made before
+the correction, detected 99 trials and acquired 97, the two misses lying
+0.506 and 0.528 chip from the true phase.
+
+The same runs found S_A one or two samples after the channel's next sample
+when samples followed START_ACQ within a few clocks. The start is loaded in
+15 clocks, which section 5.6 of the specification now states, and the runs
+wait 4,096 clocks after the last START_ACQ, so every start index is known.
+

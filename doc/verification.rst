@@ -151,8 +151,35 @@ starts at the start index or writes the refused event. Blocks of the AGC start
 on the channel's next sample after the ``AGC_ENABLE`` write, so the tests
 write it while no sample of the channel is in flight.
 
-START_ACQ is refused in every build of this release, and the model predicts
-PSLVERR for it.
+In builds with ACQ_EN = 1 the model accepts START_ACQ by the rule of
+section 5.6 of the specification and takes S_A from the design's started
+event, which the tests check against the 15-clock load time. It captures the
+same derotated samples as the design from S0 on, which it takes from the
+acquisition record, and computes every cell and straddle energy, the noise
+sum, the decision, the peak list and the handoff in double precision. The
+specification leaves four points open, and the model compares them as
+follows.
+
+.. list-table:: Open points of the acquisition comparison
+   :header-rows: 1
+
+   * - Point
+     - Comparison
+   * - Order in which cells and straddles enter the peak list, which decides
+       the neighbours of a peak that survive
+     - Peak 0 must be the largest candidate. Peaks 1 to 3 must each be a
+       candidate with its energy, in falling order, more than one chip from
+       peak 0, and the count must match.
+   * - Rounding of the straddle weight 19/64
+     - One unit per straddle energy, and one per straddle on the noise sum
+   * - Rounding of the derotation
+     - A component within 1 LSB + 4e-5 of its magnitude of a quantiser step
+       may move by one step, and the cell tolerance grows accordingly.
+   * - Gain-change flag
+     - Not compared when a gain word lands within 16 samples of either end
+       of the capture
+
+In builds with ACQ_EN = 0 the model predicts PSLVERR for START_ACQ.
 
 3. Comparison rules
 ===================
@@ -310,19 +337,52 @@ The tests below run in ``make test`` on seed 1. Every test uses
        index, then a reset of one clock in track.
    * - ``top_start_arm``
      - default
-     - START_ACQ refused with a valid configuration. One channel at one
-       sample per clock, START_AT from 6 samples behind to 100 ahead of the
-       index at the command, one step apart, each ending in exactly one
-       started or refused event at the start index. With the input stopped,
-       a start at the next sample, 2^31 - 1 ahead (armed), 2^31 ahead,
-       2^31 - 1 behind and one behind (refused). A run from the first chip of
-       the period to two track records.
+     - START_ACQ refused without an acquisition window, then accepted with
+       one and stopped. One channel at one sample per clock, START_AT from 6
+       samples behind to 100 ahead of the index at the command, one step
+       apart, each ending in exactly one started or refused event at the
+       start index. With the input stopped, a start at the next sample,
+       2^31 - 1 ahead (armed), 2^31 ahead, 2^31 - 1 behind and one behind
+       (refused). A run from the first chip of the period to two track
+       records.
    * - ``top_restarts``
      - default
      - Three channels, STOP with a segment in flight, a restart stopped
        during its jump, STOP with a track record in flight, sixteen quick
        restarts that wrap the generation twice and a last run to three track
        records. No record of a generation follows its stopped event.
+   * - ``top_start_acq_next``
+     - default
+     - Six START_ACQ and STOP pairs at one sample per clock and six at 0.05
+       sample per clock. The started event must name a sample no more than
+       8 samples before and 16 samples after ``CH_SAMPLE_INDEX`` at the
+       write, because the start takes 15 clocks to load.
+   * - ``top_restarts_acq``
+     - default
+     - One channel acquiring a period of 255 chips over its whole period,
+       stopped with its capture, its search and its handoff jump in flight,
+       then sixteen quick START_ACQ and STOP pairs that wrap the generation
+       twice, and a last run through acquisition to three track records. No
+       record of a generation follows its stopped event, and the handoff
+       index and peak position agree with the specification and the stimulus.
+   * - ``top_agc_handoff``
+     - default
+     - AGC with blocks of 512, ``AGC_KP`` = 96 and ``AGC_KI`` = 8192 on a
+       channel started by START_ACQ, its input falling by 0.5 dB every 1,024
+       samples from 0.5 dB below the setpoint level, so that every block is a
+       loop update and the integrator carries the ramp. Gain words on time on
+       both sides of the handoff, the first word after it predicted from the
+       last words before it, and ``CH_AGC_GAIN`` read before the start, in
+       acquire, 40 samples either side of the handoff and in track.
+   * - ``top_rec_order``
+     - default
+     - ``INTERVAL_N`` = 16, ``LOCK_MAX`` = 4. STOP written as soon as a track
+       record, a lock-lost event and a track record after an acquisition are
+       out, and an acquisition whose record and handoff started event are held
+       together in the record FIFO. Each case runs with the record stream
+       always ready and again held at the record and random afterwards. The
+       stopped event must be the next record of the channel, with the index
+       of the STOP.
    * - ``top_apb_reads``
      - default
      - Back-to-back reads of every channel's status and index at one sample
@@ -349,6 +409,48 @@ The tests below run in ``make test`` on seed 1. Every test uses
    * - ``top_one_channel_open``, ``top_all_channels_open``
      - ACQ_EN = 0, FLL_EN = 0
      - As above
+   * - ``top_start_acq_refused``
+     - ACQ_EN = 0, FLL_EN = 0
+     - START_ACQ with a valid configuration and window in idle, in track and
+       in lost with ``AUTO_REACQUIRE`` set. Each is refused with PSLVERR and
+       leaves no record, no change of state or generation and no
+       start-refused cause. The lost channel stays lost, and a START_AT from
+       lost reaches track.
+   * - ``top_acq_one``
+     - default
+     - One channel, START_ACQ with the input held until the start is
+       loaded, a 1,024-chip window: S_A, the acquisition record against the
+       model, the true code phase within half a chip, the handoff started
+       event at S0 + L_H(W), track, and the track records against the model
+   * - ``top_acq_wrap``
+     - default
+     - Two channels whose 256-chip windows cross the end of a 1,023-chip
+       period, one pilot just before the period end and one in the last
+       chips of the window
+   * - ``top_acq_short``
+     - default
+     - A code of period 127 searched over its whole period
+   * - ``top_acq_traffic``
+     - default
+     - The same acquisition with and without START_AT starts and tracking
+       on other channels; the acquisition records must be identical
+   * - ``top_acq_capture_stop``
+     - default
+     - The captured channel's input stops mid-capture, ``ACQ_TIMEOUT``
+       aborts it with an aborted record and its interrupt, STOP follows, and
+       the next queued channel acquires normally
+   * - ``top_acq_agc_step``
+     - default
+     - An input level step in mid-capture sets the gain-change flag
+   * - ``top_acq_all``
+     - default
+     - 32 channels started with START_ACQ at once, searched in start order,
+       all reach track with records that match the model
+   * - ``top_acq_retry``
+     - default
+     - A noise-only channel with ``ACQ_RETRIES`` = 2 is retried and then
+       lost with acquisition failed, and with ``AUTO_REACQUIRE`` set it
+       re-enters acquire
 
 5. Model self-test
 ==================
@@ -379,3 +481,215 @@ interpolator's own bias.
      - 0.07 Hz, 1.2e-3 chip
    * - AGC from -22 dB and after a +30 dB step
      - Level within 1/64 dB of the setpoint once settled
+
+6. Coverage
+===========
+
+Every test of ``make test`` is built with Verilator line coverage and cover
+property counts (``--coverage-line --coverage-user``) and writes its own
+``coverage.dat`` next to its result. ``make coverage`` merges the files of the
+last run with ``verilator_coverage`` and counts the design files under
+``rtl/``, so no test is built or run a second time. ``COVERAGE=0`` builds the
+tests without coverage, for runs that do not need it.
+
+6.1 Figures
+-----------
+
+Verilator places a line point on every procedural block and a branch point on
+the arms of ``if``, ``case`` and ``?:``. A source line is covered when a point
+whose range contains it was hit in any test, and a branch when its own point
+was hit. The points of every instance and parameter set of a module are
+merged. The target is 90% of the lines and 90% of the branches of the design.
+The figures are printed per file, per unit and for the design, and
+``build/coverage`` receives the report, the list of lines and branches never
+hit and sources annotated with their counts.
+
+Only code that cannot run in a shipped build is excluded. The rules are kept in
+``dv/coverage/exclusions.tsv``, each with its reason. They take the
+``ifndef SYNTHESIS`` sections, which hold the assertions and their shadow
+state, and the two constant functions of ``glj_interp_halfband`` that are
+evaluated only for its localparams.
+
+6.2 Cover points
+----------------
+
+The cover points of the test plan are listed in
+``dv/coverage/cover_points.tsv``. A point is a source line, the taken arm of
+an ``if`` or one arm of a ``?:``, found by a pattern that must match exactly
+one line of its file, or a ``cover property`` of the RTL found by its label.
+Every point must be hit by at least one test.
+
+6.3 Pass and fail
+-----------------
+
+``make coverage`` fails when a test left no coverage file, a coverage file
+holds a line that cannot be parsed, an RTL file changed after the tests were
+built, an exclusion matches nothing, or a figure or cover point misses without
+being accepted. Accepted misses are listed in ``dv/coverage/known_misses.tsv``
+with the lowest accepted figure and a reason. A lower figure fails, and an
+accepted miss that is met again is reported for removal.
+
+6.4 Results
+-----------
+
+The figures below come from 45 of the 68 tests of ``make test`` on the
+committed design, run with coverage on seed 1. Twelve top-level tests
+(``top_period_wrap`` to ``top_irq`` in the table of section 4), both tests of
+the open-loop build and the unit tests ``regs``, ``interp_macros``
+and the wide, odd, macro and unsigned variants of the ``common`` tests were
+not run, so every figure is a lower bound.
+
+.. list-table:: Coverage per unit
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - acq
+     - 99.0%
+     - 98.2%
+   * - agc
+     - 99.1%
+     - 98.8%
+   * - common
+     - 100.0%
+     - 100.0%
+   * - ctrl
+     - 99.8%
+     - 98.4%
+   * - freq
+     - 64.9%
+     - 95.3%
+   * - head
+     - 100.0%
+     - 100.0%
+   * - interp
+     - 99.0%
+     - 96.3%
+   * - macros
+     - 100.0%
+     - 100.0%
+   * - nco
+     - 99.7%
+     - 96.9%
+   * - pngen
+     - 98.8%
+     - 100.0%
+   * - top
+     - 100.0%
+     - 83.3%
+   * - track
+     - 99.2%
+     - 95.0%
+   * - Design
+     - 90.3%
+     - 97.5%
+
+The line figure meets the target by a small margin because of
+``glj_recip_table``. Its case arms cover all 149 interval lengths, the tests
+use only a few, and 396 of its 452 lines are never hit. The other lines never
+hit are mostly the saturation arms of the clamp functions in ``freq``,
+``interp``, ``nco`` and ``acq`` and the default arms of state machines. Six
+cover points wait for their cover properties in the RTL and are accepted in
+``dv/coverage/known_misses.tsv``. Every other cover point is hit.
+
+6.5 Cost
+--------
+
+Coverage makes the generated C++ larger, and the build of ``tb_top`` takes most
+of the cost. The figures below were taken on a shared machine under heavy load,
+so the CPU times (user and system) are the ones to compare.
+
+.. list-table:: Cost of coverage
+   :header-rows: 1
+
+   * - Test
+     - Measure
+     - Without
+     - With
+   * - ``top_one_channel``
+     - Generated C++
+     - 8.7 MB
+     - 13.6 MB
+   * - ``top_one_channel``
+     - Build and run, CPU
+     - 163 s
+     - 539 s
+   * - ``top_one_channel``
+     - Simulation, CPU
+     - 1.1 s
+     - 1.8 s
+   * - ``track``
+     - Generated C++
+     - 1.45 MB
+     - 1.67 MB
+   * - ``track``
+     - Build, wall clock
+     - 113 s
+     - 121 s
+   * - ``track``
+     - Simulation, CPU
+     - 3.1 s
+     - 3.3 s
+
+Most of the extra build time of ``tb_top`` is spent on one generated function
+of about 11,000 lines that holds the per-channel loops with their coverage
+counters.
+
+7. Planted faults
+=================
+
+The table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, each with its
+old text, its new text and the test that must catch it. ``make mutants``
+applies every fault to its own copy of the tree and runs that test. A fault
+is killed when the test prints ``FAIL``, and a stop by the testbench's cycle
+watchdog counts as a kill. A build error or a wall-clock time-out does not.
+
+A fault that survives its test and has a proof in ``formal/eqy`` is then
+checked with eqy against the original module, read with slang from a second
+copy. It is reported as proved when every partition is proved equivalent.
+An undecided or failed proof leaves the fault not killed. At most two faults
+may be waived, each with its reason in ``dv/mutants/waivers.tsv``, and
+``dv/mutants/known.tsv`` lists the faults that are still open.
+
+The faults that their first test did not catch are handled as follows.
+
+.. list-table:: Faults handled by a proof, a waiver or an added test
+   :header-rows: 1
+
+   * - Fault
+     - Unit
+     - Outcome
+   * - m01
+     - interp
+     - Waived. The mutated half-band filter declares arrays of length zero,
+       which slang rejects, so no proof can read it.
+   * - m03
+     - pngen
+     - Proved for the three tree sizes that ``glj_jump`` instantiates
+   * - m04
+     - ctrl
+     - Killed by ``mut_ctrl_reset``, which expects no event from ``glj_ctrl``
+       in reset or in the clocks after it
+   * - m06
+     - ctrl
+     - Proved at two channels. The mutated line does not depend on the
+       channel count.
+   * - m09
+     - ctrl
+     - Killed by ``mut_ctrl_acq_range``, which sends results for every
+       channel number past an eight-channel build
+   * - m16
+     - acq
+     - Proved with both RAMs as black boxes, whose read data are then shared
+       inputs of the two designs
+   * - m19
+     - freq
+     - Proved
+   * - m21
+     - interp
+     - Killed by ``mut_interp_sat``. The clamp cannot be reached from 16-bit
+       samples, so the test forces the rounded sums in front of it in every
+       point and component.
+
+The draw gave no fault to ``nco``, ``track``, ``top`` or the common cells.

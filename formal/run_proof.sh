@@ -4,8 +4,9 @@
 # Run one SymbiYosys proof and report each task
 # ============================================================================
 #
-# Usage: run_proof.sh NAME BUILD_DIR RESULT_FILE
-# Runs formal/NAME/NAME.sby with every task into BUILD_DIR/NAME_<task> and
+# Usage: run_proof.sh NAME BUILD_DIR RESULT_FILE [TASK...]
+# Runs formal/NAME/NAME.sby with the given tasks, or every task, into
+# BUILD_DIR/NAME_<task> and
 # writes one PASS or FAIL line per task to RESULT_FILE. Always exits 0, so
 # one failing proof never stops the others.
 
@@ -14,6 +15,7 @@ set -uo pipefail
 name=$1
 build_dir=$2
 result_file=$3
+shift 3
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 proof_dir=$root/formal/$name
@@ -22,7 +24,11 @@ log=$build_dir/$name.log
 mkdir -p "$build_dir"
 rm -f "$result_file"
 
-tasks=$(sby --dumptasks "$proof_dir/$name.sby" 2>/dev/null)
+if [[ $# -gt 0 ]]; then
+  tasks="$*"
+else
+  tasks=$(sby --dumptasks "$proof_dir/$name.sby" 2>/dev/null)
+fi
 if [[ -z $tasks ]]; then
   echo "FAIL formal_$name: no tasks in $name.sby" | tee "$result_file"
   exit 0
@@ -31,7 +37,7 @@ fi
 # sby takes [files] relative to the current directory, so it runs from the
 # proof's own folder. Yosys needs a short TMPDIR.
 start=$(date +%s)
-(cd "$proof_dir" && TMPDIR=/tmp sby -f --prefix "$build_dir/$name" "$name.sby") >"$log" 2>&1
+(cd "$proof_dir" && TMPDIR=/tmp sby -f --prefix "$build_dir/$name" "$name.sby" $tasks) >"$log" 2>&1
 seconds=$(($(date +%s) - start))
 
 # An undecided proof (UNKNOWN) or a tool error counts as a failure.

@@ -25,6 +25,8 @@ SystemVerilog for the ASAP7 flow.
                      │             ▲                   code bank    FLL             │
                      │             └── DLL, FLL and mode tables ◄───────────────────┘
                      └─► glj_agc ─► m_axis_gain                    glj_jump (LFSR jumps)
+                                                       └─► glj_acq (capture, 256 correlators,
+                                                           peak list, decision) ─► glj_ctrl handoff
 ```
 
 ## Features
@@ -42,9 +44,16 @@ SystemVerilog for the ASAP7 flow.
 - 16-iteration pipelined vectoring CORDIC, unwrap against a second-order
   phase prediction, 48-bit regression sums, separate interval finalisation,
   second-order FLL.
+- Blind acquisition (default build): capture of 8,192 derotated samples at
+  4 bits, 256 half-chip correlators against a replica lane of glj_pngen,
+  256-chip coherent and 16-fold noncoherent cell and straddle energies,
+  a four-entry peak list and a threshold on the noise floor, windows of up
+  to 4,096 chips, a queue in start order, retries and handoff to pull-in at a
+  fixed distance from the capture.
 - Per-channel AGC over blocks of 128 to 1,024 samples with a log2 table,
-  second-order loop, fast attack on saturation and gain words that carry
-  their apply index.
+  a PI loop with gains per block length, a step update above 2 dB, fast
+  attack on saturation with a clip term, block realignment after a large
+  correction, and gain words that carry their apply index.
 - APB4 registers, a level interrupt and 128-bit measurement records.
 
 The interface, registers and record formats are specified in
@@ -59,17 +68,21 @@ The interface, registers and record formats are specified in
 
 ## Running
 
-The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
-slang on both shipped builds), `make test` (unit and top-level tests on fixed
-seeds with assertions on and random initial state), `make elab` (Yosys checks
-for latches, loops, undriven and multiply driven nets) and `make mutants`
-(planted one-line faults, dv/mutants/mutants.tsv). `bash .ci/run` installs what
-is missing and calls it. Tests listed in `dv/known_failures.txt` are reported
-as known issues and do not fail the run.
+The test command is `make ci`. `bash .ci/run` installs what is missing and
+calls its targets in this order.
 
-`make ci` also runs `make formal` (SymbiYosys proofs of the FIFO, the head,
-the jump arbiter and the record path, doc/formal.rst) and `make xstart` (glj_top
-from unknown state through reset in Icarus).
+| Target | Content |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both shipped builds, with and without macro mapping |
+| `make test` | Unit and top-level tests on fixed seeds, assertions on, random initial state, with line and cover-property coverage |
+| `make coverage` | Merge of the coverage of `make test`, lines and branches per unit and the test plan's cover points |
+| `make elab` | Yosys checks for latches, loops, undriven and multiply driven nets |
+| `make formal` | SymbiYosys proofs of the FIFO, the head, the jump arbiter and the record path (doc/formal.rst) |
+| `make xstart` | glj_top from unknown state through reset in Icarus |
+| `make mutants` | Planted one-line faults of dv/mutants/mutants.tsv, each run against its test or proved equivalent by eqy |
+
+Tests listed in `dv/known_failures.txt` are reported as known issues and do
+not fail the run. Tests with the same top and options share one simulator.
 
 Software sees the block through the C header `sw/glj_regs.h`
 (doc/software.rst). The `regs` test compiles it and compares every offset,
@@ -77,88 +90,122 @@ field and reset value with the register package and the tables of
 doc/interface.rst.
 
 Longer runs are separate targets: `make uc1`, `make uc1_open`, `make uc2`,
-`make uc4`, `make corners` and `make check_model` (accuracy, doc/results.rst),
+`make uc4`, `make corners`, `make check_model` (accuracy, doc/results.rst),
+`make uc3` and `make acq_theory` (acquisition, doc/results.rst section 6),
 and `make synth` (synthesis and floorplan in the OpenROAD flow for ASAP7).
 
 ## Results
 
-Each figure names the make target that measured it.
+Each figure names the make target that measured it. The use-case figures are
+from seed 1 on the reset loop gains of this release.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.386 Hz = 1.043 × CRB, 1.000 × model, all records within the model's tolerance | `make uc1` |
-| Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 (before the DLL integrator change) | ≤ 1.15 × CRB | 1.433 Hz = 1.069 × CRB, 1.001 × model | `make uc1_open` |
-| Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01216 chip | `make uc2` |
-| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00003 chip | `make uc2` |
-| Use case 4, settling after 30 dB, L = 128 (before the DLL integrator change) | 500 µs | 499 µs | `make uc4` |
-| Use case 4, mean steady error, L = 128 to 1,024 (before the DLL integrator change) | ≤ 0.05 dB | −0.022 to +0.007 dB | `make uc4` |
+| Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.377 Hz = 1.037 × CRB, 1.000 × model | `make uc1` |
+| Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.424 Hz = 1.062 × CRB, 1.000 × model | `make uc1_open` |
+| Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01291 chip | `make uc2` |
+| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00007 chip | `make uc2` |
+| Use case 3, acquired in one dwell at −20 dB, 1,024-chip window | ≥ 95 of 100 | 95 of 100 | `make uc3` |
+| Use case 3, false alarms in noise-only searches | ≤ 1 of 100 | 1 of 100 | `make uc3` |
+| Use case 3, position of peak 0 less the true code phase | within ½ chip | +0.0004 chip mean, −0.225 to +0.229 chip | `make uc3` |
+| Use case 4, settling after 30 dB, L = 128, 256 | ≤ 500 µs | 340 and 357 µs | `make uc4` |
+| Use case 4, settling after 30 dB, L = 512, 1,024 | ≤ 500 µs | 523 and 723 µs (miss) | `make uc4` |
+| Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | +0.002, −0.010, −0.008, −0.006 dB, no lock lost | `make uc4` |
+| Corner, unwrap near half a turn per segment | no slip | 2.13 × CRB, no slip | `make corners` |
+| Corner, truncated periods with ±10 ppm code Doppler | ≤ 1/64 chip | 0.0925 chip at a period of 3 chips (miss), 0.0052 chip at the other periods | `make corners` |
+| Corner, ±10 ppm code Doppler over 900 segments | ≤ 1/64 chip | 0.0055 chip | `make corners` |
 | NCO SFDR, 22 frequency words | ≥ 90 dBc | 109.1 dBc worst | `make test-nco_sfdr` |
 | CORDIC angle, 493,272 vectors | ≤ 2 LSB of 16-bit turn | 0.82 LSB | `make test-freq_cordic` |
 | Jump latency, degree 2 and 25 | < 64 cycles | 30 and 53 cycles | `make test-jump` |
 | Segment table write, 32 segments back to back | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Interval finalisation, 32 channels together | ≤ 76,800 clocks | 5,674 clocks | `make test-freq_noise` |
-| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +91 ps worst slack (in glj_ctrl) | `make synth-default` |
+| Coverage of the RTL, lines and branches | ≥ 90 % | 90.4 % of lines, 97.9 % of branches (before the reciprocal table test) | `make coverage` |
+| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +91 ps worst slack (in glj_ctrl, before the record-order and handoff changes) | `make synth-default` |
 | Cells, default build | | 828,802 cells, 53 macros | `make synth-default` |
+| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +718 ps worst slack (in glj_ctrl) | `make synth-acq0_fll0` |
+| Cells, ACQ_EN=0 FLL_EN=0 | | 570,929 cells, 50 macros | `make synth-acq0_fll0` |
 
-The synthesis of the default build is split by unit below (slow corner,
-after floorplan, data pins only, slack in ps of paths into and out of each
-unit). The ACQ_EN=0 FLL_EN=0 build has not been synthesized in full yet.
+The default build was synthesized before the record builder took its order
+queue and before the handoff and start paths of glj_ctrl were shortened.
+glj_ctrl alone, synthesized through floorplan with the same flow after those
+changes, has +672 ps on its worst register-to-register path and +521 ps on
+its worst path to a port. The ACQ_EN=0 FLL_EN=0 build was synthesized before
+those changes as well, and before the AGC step and realignment logic (about
+750 flops) was added.
 
-| Unit | Cells | Macros | Slack to | Slack from |
+Both shipped builds are split by unit below (slow corner, after floorplan,
+data pins only, slack in ps of paths into and out of each unit). A dash marks
+a unit that the build leaves out.
+
+| Unit | Cells, default | Cells, ACQ_EN=0 FLL_EN=0 | Slack to / from, default | Slack to / from, ACQ_EN=0 FLL_EN=0 |
 |---|---|---|---|---|
-| glj_acq | 194,007 | 3 | 1,386 | 1,206 |
-| glj_agc | 47,409 | 0 | 1,319 | 1,319 |
-| glj_ctrl | 141,453 | 3 | 91 | 91 |
-| glj_freq | 134,580 | 30 | 1,268 | 1,250 |
-| glj_head | 15,980 | 0 | 1,633 | 1,130 |
-| glj_interp | 158,123 | 12 | 1,215 | 1,215 |
-| glj_jump | 27,445 | 0 | 1,954 | 1,973 |
-| glj_nco | 50,796 | 0 | 1,287 | 1,287 |
-| glj_track | 58,681 | 5 | 1,605 | 1,605 |
+| glj_acq | 194,007 | – | 1,386 / 1,206 | – |
+| glj_agc | 47,409 | 47,257 | 1,319 / 1,319 | 1,319 / 1,319 |
+| glj_ctrl | 141,453 | 111,304 | 91 / 91 | 718 / 732 |
+| glj_freq | 134,580 | 107,231 | 1,268 / 1,250 | 1,268 / 1,268 |
+| glj_head | 15,980 | 15,980 | 1,633 / 1,130 | 1,633 / 1,454 |
+| glj_interp | 158,123 | 152,591 | 1,215 / 1,215 | 1,198 / 1,198 |
+| glj_jump | 27,445 | 27,040 | 1,954 / 1,973 | 1,978 / 1,978 |
+| glj_nco | 50,796 | 51,094 | 1,287 / 1,287 | 1,287 / 1,287 |
+| glj_track | 58,681 | 58,424 | 1,605 / 1,605 | 1,605 / 1,605 |
 
-The use-case figures are from seed 1. Use case 3 (acquisition) has not been
-measured at the top level.
+The worst path into each unit of the ACQ_EN=0 FLL_EN=0 build, as `make
+synth-acq0_fll0` reports it, runs from a multiplier's input register to its
+product register in glj_agc, glj_freq and glj_nco, through the DLL integrator
+in glj_interp and from the register file of glj_track to its segment
+register. In glj_ctrl it runs from the APB write strobe to the record drop
+counter.
 
 ## Known issues
 
 Each line names the issue and its reason. Failing tests stay in the suite and
 are listed in `dv/known_failures.txt`.
 
-- Use case 3 (blind acquisition) has no top-level test yet. `glj_acq` passes
-  its own testbench against an independent correlator model (`make
-  test-acq_search` and three more), and START_ACQ, the queue and the handoff
-  pass the control unit's tests with a model of `glj_acq`, but no committed
-  top-level run acquires a channel, so the 95-of-100 and false-alarm figures
-  are not measured.
-- `make uc1_open`, `make uc4` and `make corners` were last run before the
-  DLL integrator was changed to keep the fraction of its increments (the old
-  integrator floored every increment and walked the code phase one way at low
-  SNR). `make uc1` and `make uc2` were repeated after the change.
-- `make uc4`: after a 30 dB step the AGC settles to 0.25 dB in 499 µs with
-  128-sample blocks but takes 657, 891 and 1,957 µs with 256, 512 and
-  1,024-sample blocks. The gain word applies 256 samples after its block, so a
-  full correction per block rings. The loop gains need a tuned setting per
-  block length.
-- `make corners`: on truncated periods with ±10 ppm code Doppler the DLL lags
-  by up to 0.41 chip for tens of milliseconds at the reset gains, and the
-  design reads up to 0.015 chip below the model at −10 ppm.
+- `make uc4`: with 512 and 1,024-sample blocks the AGC takes longer than
+  500 µs to settle within 0.25 dB after a 30 dB step (523 and 723 µs). Only
+  three corrections of a 1,024-sample block fit in 500 µs, and the level of
+  one block spreads by about 0.19 dB. Two attempts were made: a step update
+  with block realignment and gains per block length, then a clip term in the
+  attack.
+- `make uc4`: two of its four runs (128 and 1,024-sample blocks) report a
+  track record whose frequency differs from the model's beyond the
+  verification plan's tolerance (for example seed 1, block length 1,024,
+  channel 13, interval 1: −142,639,958 seen against −142,639,411.7 expected,
+  lock count 11 against 10). It appeared when the DLL reset gains were raised
+  to 1,024 and 4,096, and its cause is not known yet.
+- `make corners`: with a truncated period of 3 chips and −10 ppm code
+  Doppler the first track interval reads 0.0925 chip from the true code phase
+  (0.0285 chip in the second). The DLL lags by about 0.03 chip over the first
+  interval at the reset gains, and on so short a period the coherent residual
+  of the record cannot remove it. Higher gains reduce it to 0.025 chip but
+  break the two-ray agreement with the model of use case 2.
+- `make uc3` meets both targets with no margin on seed 1 (95 acquisitions,
+  one false alarm). At the predicted detection probability of 0.96 to 0.97 a
+  correct design falls below 95 in one run of 100 trials out of 6 to 11.
 - `interp_bias_narrow`: the early-late bias reaches 0.004 chip at half-spacing
   4/64. Spacings from 8/64 (the default) stay within 0.0013 chip.
-- Records of one channel waiting in two of the record builder's source queues
-  can leave out of event order (for example lock lost followed at once by
-  STOP), which the specification forbids. No test shows it yet.
+- The specification leaves open the order in which cells and straddles enter
+  the acquisition peak list, the rounding of the straddle weight and of the
+  derotation, so the model compares those with tolerances
+  (doc/verification.rst section 2).
+- Six cover points of the test plan have no cover property in the RTL yet and
+  are accepted misses of `make coverage` (dv/coverage/known_misses.tsv).
+- The record path is proven with source queues of one record for framing
+  and order, because the solver does not decide queues of two since the
+  order queue was added. The proof of channel order at the output port
+  (`make formal-channel-order`) is not decided in 20 minutes even with
+  queues of one, so it is left out of `make formal`, and the channel order
+  rests on the grant-order proof, the FIFO proof and the Verilator runs.
 - Size: the default build synthesizes to 828,802 cells. The pipeline and
   control copies of the configuration are flops in every unit (glj_ctrl alone
   is 141,453 cells), and the acquisition correlator bank is about 159,000.
   `make pnr` has not been run, and layout of the full block would have to go
-  unit by unit. glj_ctrl has only 91 ps of slack before placement.
-- Coverage (line, branch and cover points) is not collected yet.
-- Eight of the 30 mutants of `dv/mutants/mutants.tsv` are not killed. Seven
-  were judged equivalent by reading and one (m21) touches a saturation flag
-  that no test can set. None has been proved with eqy. They are listed with
-  their reasons in `dv/mutants/known.tsv` and do not fail `make mutants`.
+  unit by unit. Neither build has been synthesized again after the changes of
+  glj_ctrl and glj_agc described under Results.
+- One mutant (m01) is waived: the mutated half-band declares zero-length
+  arrays, which slang refuses, so eqy cannot read it.
+- The units nco, track, the top level and the common cells drew no row of
+  the 30 mutants.
 - Icarus cannot parse the RTL (named assignment patterns, unpacked array
   parameters, `inside`), so `make xstart` runs the Yosys netlist of the RTL
   in Icarus from unknown state.
-- The record order of one channel across record sources is not covered by the
-  formal proof of the record path, only its per-source order.
