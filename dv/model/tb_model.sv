@@ -543,7 +543,7 @@ module tb_model;
     check(rec.search.detected, "acquisition: not detected");
     check(rec.search.cells == 4 * WINDOW - 2, "acquisition: cells");
     check(rec.half_chip == LATENCY, "acquisition: h0");
-    check(circular_distance(found, truth + 0.25, real'(PERIOD)) <= 0.25, $sformatf(
+    check(circular_distance(found, truth, real'(PERIOD)) <= 0.25, $sformatf(
           "acquisition: peak at %0.2f for %0.2f", found, truth));
 
     // Handoff into pull-in and track
