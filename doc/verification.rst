@@ -532,12 +532,9 @@ accepted miss that is met again is reported for removal.
 6.4 Results
 -----------
 
-The figures below come from 45 of the 68 tests of ``make test`` on the
-committed design, run with coverage on seed 1. Twelve top-level tests
-(``top_period_wrap`` to ``top_irq`` in the table of section 4), both tests of
-the open-loop build and the unit tests ``regs``, ``interp_macros``
-and the wide, odd, macro and unsigned variants of the ``common`` tests were
-not run, so every figure is a lower bound.
+The figures below come from every test of ``make test`` on seed 1, as
+``make coverage`` reported them in a run of ``bash .ci/run`` on a clean
+clone. The design reaches 4,420 of 4,457 lines and 820 of 838 branches.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -546,20 +543,20 @@ not run, so every figure is a lower bound.
      - Lines
      - Branches
    * - acq
-     - 99.0%
+     - 98.5%
      - 98.2%
    * - agc
-     - 99.1%
-     - 98.8%
+     - 99.0%
+     - 100.0%
    * - common
      - 100.0%
      - 100.0%
    * - ctrl
      - 99.8%
-     - 98.4%
+     - 98.2%
    * - freq
-     - 64.9%
-     - 95.3%
+     - 98.6%
+     - 95.8%
    * - head
      - 100.0%
      - 100.0%
@@ -573,68 +570,17 @@ not run, so every figure is a lower bound.
      - 99.7%
      - 96.9%
    * - pngen
-     - 98.8%
+     - 99.6%
      - 100.0%
    * - top
      - 100.0%
-     - 83.3%
+     - 100.0%
    * - track
      - 99.2%
      - 95.0%
    * - Design
-     - 90.3%
-     - 97.5%
-
-The line figure meets the target by a small margin because of
-``glj_recip_table``. Its case arms cover all 149 interval lengths, the tests
-use only a few, and 396 of its 452 lines are never hit. The other lines never
-hit are mostly the saturation arms of the clamp functions in ``freq``,
-``interp``, ``nco`` and ``acq`` and the default arms of state machines. Six
-cover points wait for their cover properties in the RTL and are accepted in
-``dv/coverage/known_misses.tsv``. Every other cover point is hit.
-
-6.5 Cost
---------
-
-Coverage makes the generated C++ larger, and the build of ``tb_top`` takes most
-of the cost. The figures below were taken on a shared machine under heavy load,
-so the CPU times (user and system) are the ones to compare.
-
-.. list-table:: Cost of coverage
-   :header-rows: 1
-
-   * - Test
-     - Measure
-     - Without
-     - With
-   * - ``top_one_channel``
-     - Generated C++
-     - 8.7 MB
-     - 13.6 MB
-   * - ``top_one_channel``
-     - Build and run, CPU
-     - 163 s
-     - 539 s
-   * - ``top_one_channel``
-     - Simulation, CPU
-     - 1.1 s
-     - 1.8 s
-   * - ``track``
-     - Generated C++
-     - 1.45 MB
-     - 1.67 MB
-   * - ``track``
-     - Build, wall clock
-     - 113 s
-     - 121 s
-   * - ``track``
-     - Simulation, CPU
-     - 3.1 s
-     - 3.3 s
-
-Most of the extra build time of ``tb_top`` is spent on one generated function
-of about 11,000 lines that holds the per-channel loops with their coverage
-counters.
+     - 99.2%
+     - 97.9%
 
 7. Planted faults
 =================
