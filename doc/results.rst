@@ -32,6 +32,12 @@ and 200 and, with the reset gains of this release, each show one or two track
 records whose frequency differs from the model's (for example block length
 1,024, channel 13, interval 1: -142,639,958 against -142,639,411.7). The
 settling and steady-error figures of ``uc4`` are the same with both gains.
+Those differences trace to the verification side: the model's FLL runs in
+floating point where section 7.4 of the specification fixes the rounding,
+which flips one frequency-lock flag, and the frequency tolerance leaves out
+the one-LSB magnitude difference of section 7.1, which the faster DLL turns
+into different chip times right after a -30 dB step (36 and 39 NCO units
+against 33.5).
 
 .. list-table:: Measured figures
    :header-rows: 1

@@ -167,12 +167,17 @@ are listed in `dv/known_failures.txt`.
   one block spreads by about 0.19 dB. Two attempts were made: a step update
   with block realignment and gains per block length, then a clip term in the
   attack.
-- `make uc4`: two of its four runs (128 and 1,024-sample blocks) report a
-  track record whose frequency differs from the model's beyond the
-  verification plan's tolerance (for example seed 1, block length 1,024,
-  channel 13, interval 1: −142,639,958 seen against −142,639,411.7 expected,
-  lock count 11 against 10). It appeared when the DLL reset gains were raised
-  to 1,024 and 4,096, and its cause is not known yet.
+- `make uc4`: two of its four runs (128 and 1,024-sample blocks) report
+  track records that differ from the model's beyond the verification plan's
+  tolerance since the DLL reset gains were raised to 1,024 and 4,096. An
+  analysis from the ports and the model found two causes on the verification
+  side. The model runs the FLL in floating point where the specification
+  fixes its rounding, which flips one frequency-lock flag (block length
+  1,024, channel 13, interval 1). The frequency tolerance does not allow for
+  the one-LSB magnitude difference that the specification permits, which the
+  faster DLL turns into different chip times right after a −30 dB step
+  (36 and 39 NCO units against a tolerance of 33.5 on channel 21 and 14).
+  Neither the model nor the tolerance has been changed yet.
 - `make corners`: with a truncated period of 3 chips and −10 ppm code
   Doppler the first track interval reads 0.0925 chip from the true code phase
   (0.0285 chip in the second). The DLL lags by about 0.03 chip over the first
