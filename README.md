@@ -127,9 +127,9 @@ from seed 1 on the reset loop gains of this release.
 
 The default build was synthesized before the record builder took its order
 queue and before the handoff and start paths of glj_ctrl were shortened.
-glj_ctrl alone, synthesized through floorplan with the same flow after those
-changes, has +672 ps on its worst register-to-register path and +521 ps on
-its worst path to a port. The ACQ_EN=0 FLL_EN=0 build was synthesized before
+A run of the same flow on glj_ctrl alone after those changes, by hand and
+with no make target of its own, gave +672 ps on its worst
+register-to-register path and +521 ps on its worst path to a port. The ACQ_EN=0 FLL_EN=0 build was synthesized before
 those changes as well, and before the AGC step and realignment logic (about
 750 flops) was added.
 
