@@ -251,6 +251,7 @@ module glj_acq_energy
       .i_wr_en  (nc_wr_en),
       .i_wr_addr(nc_wr_addr),
       .i_wr_data(ord_wr_word),
+      .i_wr_mask('1),
       .i_rd_en  (nc_rd_en),
       .i_rd_addr(nc_rd_addr),
       .o_rd_data(ord_rd_word)
@@ -264,6 +265,7 @@ module glj_acq_energy
       .i_wr_en  (nc_wr_en),
       .i_wr_addr(nc_wr_addr),
       .i_wr_data(str_wr_word),
+      .i_wr_mask('1),
       .i_rd_en  (nc_rd_en),
       .i_rd_addr(nc_rd_addr),
       .o_rd_data(str_rd_word)

@@ -18,7 +18,7 @@ module glj_agc
     input  logic                          m_axis_gain_tready,
     output logic            [       31:0] m_axis_gain_tdata,
     output logic            [   CH_W-1:0] m_axis_gain_tuser,
-    output logic signed     [ GAIN_W-1:0] o_gain            [NUM_CHANNELS],
+    output glj_gain_wr_t                  o_gain_wr,
     output logic            [COUNT_W-1:0] o_late_count      [NUM_CHANNELS],
     output logic            [COUNT_W-1:0] o_replaced_count  [NUM_CHANNELS],
     output logic                          o_late_event,
@@ -276,6 +276,7 @@ module glj_agc
       .i_wr_en  (write_valid_r),
       .i_wr_addr(write_addr_r),
       .i_wr_data(write_context_r),
+      .i_wr_mask('1),
       .i_rd_en  (read_info.enabled),
       .i_rd_addr(read_info.addr),
       .o_rd_data(ram_context)
@@ -581,7 +582,22 @@ module glj_agc
     end
   end
 
-  assign o_gain = gain_r;
+  glj_gain_wr_t gain_wr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gain_wr_r.valid <= 1'b0;
+    end else begin
+      gain_wr_r.valid <= apply_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    gain_wr_r.ch   <= CH_W'(apply_tag_r.addr);
+    gain_wr_r.gain <= apply_tag_r.clear ? '0 : gain_nxt;
+  end
+
+  assign o_gain_wr = gain_wr_r;
   assign o_sat_event = sat_event_r;
 
   assign realign_request = apply_valid_r && !apply_tag_r.clear &&

@@ -143,6 +143,7 @@ module glj_fifo #(
         .i_wr_en  (ram_wr),
         .i_wr_addr(wr_ptr_r),
         .i_wr_data(i_push_data),
+        .i_wr_mask('1),
         .i_rd_en  (ram_rd),
         .i_rd_addr(rd_ptr_r),
         .o_rd_data(ram_rd_data)

@@ -12,6 +12,7 @@ module glj_ram_1r1w #(
     input  logic                  i_wr_en,
     input  logic [ADDR_WIDTH-1:0] i_wr_addr,
     input  logic [     WIDTH-1:0] i_wr_data,
+    input  logic [     WIDTH-1:0] i_wr_mask,
     input  logic                  i_rd_en,
     input  logic [ADDR_WIDTH-1:0] i_rd_addr,
     output logic [     WIDTH-1:0] o_rd_data
@@ -35,7 +36,12 @@ module glj_ram_1r1w #(
   localparam bit MACROS_ENABLED = 1'b0;
 `endif
 
-  localparam bit USE_MACROS = MACROS_ENABLED && ((DEPTH * WIDTH) > FLOP_MAX_BITS);
+  // A per-channel table of 32 entries takes register file tiles whatever its
+  // width, because its flop copy would need a 32-way read multiplexer.
+  localparam int RF32_DEPTH = 32;
+
+  localparam bit USE_MACROS = MACROS_ENABLED &&
+      (((DEPTH * WIDTH) > FLOP_MAX_BITS) || (DEPTH == RF32_DEPTH));
   localparam bit USE_RF32 = USE_MACROS && (ADDR_WIDTH <= RF32_ADDR_WIDTH);
   localparam bit USE_RF128 = USE_MACROS && (ADDR_WIDTH > RF32_ADDR_WIDTH) &&
       (ADDR_WIDTH <= RF128_ADDR_WIDTH);
@@ -55,7 +61,7 @@ module glj_ram_1r1w #(
 
     always_ff @(posedge i_clk) begin
       if (i_wr_en) begin
-        mem[i_wr_addr] <= i_wr_data;
+        mem[i_wr_addr] <= (mem[i_wr_addr] & ~i_wr_mask) | (i_wr_data & i_wr_mask);
       end
     end
 
@@ -75,10 +81,10 @@ module glj_ram_1r1w #(
 
     logic [PADDED_WIDTH-1:0] wr_data_padded;
     logic [PADDED_WIDTH-1:0] rd_data_padded;
-    logic [  TILE_WIDTH-1:0] wr_mask;
+    logic [PADDED_WIDTH-1:0] wr_mask_padded;
 
     assign wr_data_padded = PADDED_WIDTH'(i_wr_data);
-    assign wr_mask = '1;
+    assign wr_mask_padded = PADDED_WIDTH'(i_wr_mask);
 
     for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
       if (USE_RF32) begin : g_rf32
@@ -91,7 +97,7 @@ module glj_ram_1r1w #(
             .waddr_in (RF32_ADDR_WIDTH'(i_wr_addr)),
             .wen_in   (i_wr_en),
             .wdata_in (wr_data_padded[slice*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in (wr_mask)
+            .wmask_in (wr_mask_padded[slice*TILE_WIDTH+:TILE_WIDTH])
         );
       end else begin : g_rf128
         fakeregfile_128x64 u_tile (
@@ -103,7 +109,7 @@ module glj_ram_1r1w #(
             .waddr_in (RF128_ADDR_WIDTH'(i_wr_addr)),
             .wen_in   (i_wr_en),
             .wdata_in (wr_data_padded[slice*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in (wr_mask)
+            .wmask_in (wr_mask_padded[slice*TILE_WIDTH+:TILE_WIDTH])
         );
       end
     end

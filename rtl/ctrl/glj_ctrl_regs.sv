@@ -27,7 +27,7 @@ module glj_ctrl_regs
     input  logic             [                  GEN_W-1:0] i_gen           [NUM_CHANNELS],
     input  logic             [ CH_STATUS_LOCK_COUNT_W-1:0] i_lock_count    [NUM_CHANNELS],
     input  logic             [                INDEX_W-1:0] i_index         [NUM_CHANNELS],
-    input  logic signed      [                 GAIN_W-1:0] i_gain          [NUM_CHANNELS],
+    input  glj_gain_wr_t                                   i_gain_wr,
     input  logic             [                COUNT_W-1:0] i_late_count    [NUM_CHANNELS],
     input  logic             [                COUNT_W-1:0] i_replaced_count[NUM_CHANNELS],
     input  logic             [                  IRQ_W-1:0] i_irq_raw,
@@ -86,6 +86,7 @@ module glj_ctrl_regs
   logic             [  ACQ_TIMEOUT_VALUE_W-1:0] acq_timeout_r;
   logic             [          ACQ_SHIFT_W-1:0] acq_shift_r;
   glj_ctrl_ch_cfg_t                             ch_cfg                [NUM_CHANNELS];
+  logic signed      [               GAIN_W-1:0] gain_copy_r           [NUM_CHANNELS];
 
   // ==========================================================================
   // APB setup phase: decode, static checks and read data
@@ -199,7 +200,7 @@ module glj_ctrl_regs
       SEL_CH_ACQ_WINDOW:       read_data = APB_DATA_W'(addr_cfg.acq_window);
       SEL_CH_SAMPLE_INDEX:     read_data = i_index[addr_ch];
       SEL_CH_AGC_GAIN: begin
-        read_data[CH_AGC_GAIN_VALUE_LSB+:CH_AGC_GAIN_VALUE_W] = i_gain[addr_ch];
+        read_data[CH_AGC_GAIN_VALUE_LSB+:CH_AGC_GAIN_VALUE_W] = gain_copy_r[addr_ch];
       end
       SEL_CH_AGC_COUNTS: begin
         read_data[CH_AGC_COUNTS_LATE_LSB+:CH_AGC_COUNTS_LATE_W] = i_late_count[addr_ch];
@@ -333,6 +334,17 @@ module glj_ctrl_regs
 
   // One register per channel rather than one array, so the copy stays in
   // flops instead of being inferred as a memory over the flop limit
+  // AGC gain copy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        gain_copy_r[ch] <= '0;
+      end
+    end else if (i_gain_wr.valid) begin
+      gain_copy_r[i_gain_wr.ch] <= i_gain_wr.gain;
+    end
+  end
+
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_ch_cfg
     glj_ctrl_ch_cfg_t cfg_r;
     logic             cfg_write;

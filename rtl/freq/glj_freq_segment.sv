@@ -52,6 +52,7 @@ module glj_freq_segment
       .i_wr_en  (write_valid),
       .i_wr_addr(ADDR_W'(write_ch)),
       .i_wr_data(write_context),
+      .i_wr_mask('1),
       .i_rd_en  (i_measured_valid),
       .i_rd_addr(ADDR_W'(i_measured.meta.ch)),
       .o_rd_data(context_bits)

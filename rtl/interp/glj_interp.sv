@@ -207,6 +207,7 @@ module glj_interp
       .i_wr_en  (ctx_wr_en_r),
       .i_wr_addr(index_t'(ctx_wr_ch_r)),
       .i_wr_data(ctx_r),
+      .i_wr_mask('1),
       .i_rd_en  (lookup_en),
       .i_rd_addr(head_index),
       .o_rd_data(ctx_ram)

@@ -123,6 +123,7 @@ module glj_nco
       .i_wr_en  (write_valid_r),
       .i_wr_addr(write_addr_r),
       .i_wr_data(write_phase_r),
+      .i_wr_mask('1),
       .i_rd_en  (i_interp.valid),
       .i_rd_addr(in_addr),
       .o_rd_data(ram_phase)

@@ -496,4 +496,11 @@ package glj_pkg;
     logic [GAIN_INDEX_W-1:0] index;
   } glj_gain_taken_t;
 
+  // Loop gain written at a block end, copied by glj_ctrl for APB reads
+  typedef struct packed {
+    logic valid;
+    logic [CH_W-1:0] ch;
+    logic signed [GAIN_W-1:0] gain;
+  } glj_gain_wr_t;
+
 endpackage

@@ -150,6 +150,7 @@ module glj_pngen
       .i_wr_en  (s2_write_r),
       .i_wr_addr(s2_addr_r),
       .i_wr_data(s2_ctx_r),
+      .i_wr_mask('1),
       .i_rd_en  (i_valid),
       .i_rd_addr(s0_addr),
       .o_rd_data(ram_rd_data)

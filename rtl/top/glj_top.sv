@@ -92,7 +92,7 @@ module glj_top
   logic                                    acq_busy;
   glj_gain_taken_t                         gain_taken;
 
-  logic signed          [      GAIN_W-1:0] gain                  [NUM_CHANNELS];
+  glj_gain_wr_t                            gain_wr;
   logic                 [     COUNT_W-1:0] late_count            [NUM_CHANNELS];
   logic                 [     COUNT_W-1:0] replaced_count        [NUM_CHANNELS];
   logic                                    late_event;
@@ -168,7 +168,7 @@ module glj_top
       .m_axis_gain_tready(m_axis_gain_tready),
       .m_axis_gain_tdata (m_axis_gain_tdata),
       .m_axis_gain_tuser (m_axis_gain_tuser),
-      .o_gain            (gain),
+      .o_gain_wr         (gain_wr),
       .o_late_count      (late_count),
       .o_replaced_count  (replaced_count),
       .o_late_event      (late_event),
@@ -310,7 +310,7 @@ module glj_top
       .i_interval_valid  (interval_valid),
       .i_interval        (interval),
       .i_index           (index),
-      .i_gain            (gain),
+      .i_gain_wr         (gain_wr),
       .i_late_count      (late_count),
       .i_replaced_count  (replaced_count),
       .i_late_event      (late_event),

@@ -159,6 +159,7 @@ module glj_track
       .i_wr_en  (s4_write_r),
       .i_wr_addr(s4_addr_r),
       .i_wr_data(s4_ctx_r),
+      .i_wr_mask('1),
       .i_rd_en  (s2_valid_r),
       .i_rd_addr(s2_addr),
       .o_rd_data(ram_rd_data)

@@ -78,12 +78,24 @@ module tb_agc;
   logic                          gain_tready;
   logic            [       31:0] gain_tdata;
   logic            [   CH_W-1:0] gain_tuser;
-  logic signed     [ GAIN_W-1:0] gain          [NUM_CHANNELS];
+  glj_gain_wr_t                  gain_wr;
   logic            [COUNT_W-1:0] late_count    [NUM_CHANNELS];
   logic            [COUNT_W-1:0] replaced_count[NUM_CHANNELS];
   logic                          late_event;
   logic                          sat_event;
   glj_gain_taken_t               gain_taken;
+  logic signed     [ GAIN_W-1:0] gain          [NUM_CHANNELS];
+
+  // Loop gain as a reader of the block-end writes sees it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        gain[ch] <= '0;
+      end
+    end else if (gain_wr.valid) begin
+      gain[gain_wr.ch] <= gain_wr.gain;
+    end
+  end
 
   glj_agc #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -97,7 +109,7 @@ module tb_agc;
       .m_axis_gain_tready(gain_tready),
       .m_axis_gain_tdata (gain_tdata),
       .m_axis_gain_tuser (gain_tuser),
-      .o_gain            (gain),
+      .o_gain_wr         (gain_wr),
       .o_late_count      (late_count),
       .o_replaced_count  (replaced_count),
       .o_late_event      (late_event),

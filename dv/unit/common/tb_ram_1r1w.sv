@@ -32,6 +32,7 @@ module tb_ram_1r1w #(
       .i_wr_en  (wr_en),
       .i_wr_addr(wr_addr),
       .i_wr_data(wr_data),
+      .i_wr_mask('1),
       .i_rd_en  (rd_en),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data)

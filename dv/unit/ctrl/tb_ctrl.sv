@@ -60,6 +60,7 @@ module tb_ctrl #(
   glj_interval_result_t                    interval;
   logic                 [     INDEX_W-1:0] index            [NUM_CHANNELS];
   logic signed          [      GAIN_W-1:0] gain             [NUM_CHANNELS];
+  glj_gain_wr_t                            gain_wr;
   logic                 [     COUNT_W-1:0] late_count       [NUM_CHANNELS];
   logic                 [     COUNT_W-1:0] replaced_count   [NUM_CHANNELS];
   logic                                    late_event;
@@ -111,7 +112,7 @@ module tb_ctrl #(
       .i_interval_valid  (interval_valid),
       .i_interval        (interval),
       .i_index           (index),
-      .i_gain            (gain),
+      .i_gain_wr         (gain_wr),
       .i_late_count      (late_count),
       .i_replaced_count  (replaced_count),
       .i_late_event      (late_event),
@@ -128,6 +129,8 @@ module tb_ctrl #(
     clk = 1'b0;
     forever #1 clk = ~clk;
   end
+
+  initial gain_wr = '0;
 
   TestResult result;
 
@@ -691,13 +694,23 @@ module tb_ctrl #(
   reg_info_t globals[$];
   reg_info_t bank[$];
 
+  // Gains reach glj_ctrl as block-end writes, one channel a clock, and are
+  // lost in reset
   task automatic drive_status_inputs();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       index[ch]          = $urandom();
-      gain[ch]           = GAIN_W'($urandom());
+      gain[ch]           = rst_n ? GAIN_W'($urandom()) : '0;
       late_count[ch]     = COUNT_W'($urandom());
       replaced_count[ch] = COUNT_W'($urandom());
     end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      @(negedge clk);
+      gain_wr.valid = 1'b1;
+      gain_wr.ch    = CH_W'(ch);
+      gain_wr.gain  = gain[ch];
+    end
+    @(negedge clk);
+    gain_wr.valid = 1'b0;
   endtask
 
   function automatic int unsigned status_value(int ch, int offset);
@@ -1241,6 +1254,7 @@ module tb_ctrl #(
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       model_state[ch] = ST_IDLE;
       model_gen[ch]   = 0;
+      gain[ch]        = '0;
     end
     expected.delete();
     received.delete();

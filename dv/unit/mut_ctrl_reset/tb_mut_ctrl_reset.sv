@@ -44,7 +44,7 @@ module tb_mut_ctrl_reset
   glj_table_wr_t                      mode_wr;
   glj_track_note_t                    track_note;
   logic            [     INDEX_W-1:0] index          [NUM_CHANNELS];
-  logic signed     [      GAIN_W-1:0] gain           [NUM_CHANNELS];
+  glj_gain_wr_t                       gain_wr;
   logic            [     COUNT_W-1:0] late_count     [NUM_CHANNELS];
   logic            [     COUNT_W-1:0] replaced_count [NUM_CHANNELS];
   logic            [       GEN_W-1:0] gen            [NUM_CHANNELS];
@@ -53,9 +53,9 @@ module tb_mut_ctrl_reset
   logic                               rec_tlast;
 
   always_comb begin
+    gain_wr = '0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       index[ch]          = '0;
-      gain[ch]           = '0;
       late_count[ch]     = '0;
       replaced_count[ch] = '0;
     end
@@ -100,7 +100,7 @@ module tb_mut_ctrl_reset
       .i_interval_valid  (1'b0),
       .i_interval        ('0),
       .i_index           (index),
-      .i_gain            (gain),
+      .i_gain_wr         (gain_wr),
       .i_late_count      (late_count),
       .i_replaced_count  (replaced_count),
       .i_late_event      (1'b0),
