@@ -401,6 +401,16 @@ module glj_ctrl_rec
 
   a_rec_idle_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !m_axis_rec_tvalid);
+
+  // Drops and stale records
+  c_record_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) record_dropped);
+
+  c_queue_overflow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) queue_overflow != '0);
+
+  c_stale_record :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cand_consume && cand_stale);
 `endif
 
 endmodule
