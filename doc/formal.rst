@@ -92,9 +92,13 @@ tasks are listed in the following table.
      - Engine latency up to 4 clocks
      - ``abc pdr``
    * - ``formal/ctrl_rec/ctrl_rec.sby``
-     - ``prove_framing``, ``prove_order``, ``prove_channel_order``
+     - ``prove_framing``, ``prove_order``
      - 2 channels, queues of 1, record FIFO of 4
      - ``abc pdr``
+   * - 
+     - ``prove_channel_order``
+     - 2 channels, queues of 1, record FIFO of 4
+     - k-induction, depth 6
    * - 
      - ``prove_hold``
      - 2 channels, queues of 2, record FIFO of 4
@@ -236,10 +240,7 @@ The record path is proven with 2 channels and a record FIFO of 4 words. The
 framing, order and channel order tasks use source queues of 1 record, because
 ``abc pdr`` has not decided them with queues of 2 in 80 minutes since the
 record builder took its order queue, and the other tasks use queues of 2.
-``prove_channel_order`` is left out of ``make formal``: it has not been
-decided in 20 minutes even with queues of 1, so it runs alone with
-``make formal-channel-order`` and the channel order rests on
-``prove_grant`` below. Records enter with free channel, generation, event
+Records enter with free channel, generation, event
 code and run-end flag, and all other fields zero. The wrapper may mark one
 offered record of any source with a first mark, and a record offered on a
 later clock with a second mark. The second record comes from the same source,
@@ -301,6 +302,48 @@ candidate and record FIFO after the grant, this gives the channel order at the
 port, which ``prove_channel_order`` also states there directly. The Verilator
 run drives a second wrapper with the channel marks from the same inputs and
 fails when too few marked pairs from two sources are sent.
+
+The channel order at the port is proven in the task ``prove_channel_order``
+by k-induction (base depth 6) with source queues of 1 record. ``abc pdr`` did
+not decide it in 20 minutes, so the wrapper supplies the invariant. It takes
+the grant-order invariants above and follows each marked record further, into
+the candidate register at its grant and, by the number of words ahead of its
+first word, through the record FIFO. The record position and length of every
+FIFO word are kept beside the FIFO as it is written. The invariants listed
+below tie the marks in the queue heads, in the candidate and in every FIFO
+word that starts a record to this tracking, and order the two marked records
+wherever they are. A third wrapper in the Verilator run, with queues of 1,
+checks the same invariants as concurrent assertions on random traffic.
+
+.. list-table:: Channel order invariants
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``a_fifo_level``, ``a_tail_state``
+     - The FIFO level and pointers agree, and the last word written ends a
+       record exactly when no record is being written
+   * - ``a_slot_frame``, ``a_head_position``, ``a_next_position``,
+       ``a_pending_words``, ``a_candidate_words``
+     - Every FIFO word has a position below its record's length, TLAST on
+       the last position, positions that follow each other up to TLAST, the
+       output parser's position at the head, and room for the rest of a
+       record being written
+   * - ``a_head_marks``, ``a_empty_queue_untracked``
+     - A queue head carries exactly the marks of the records followed in that
+       queue
+   * - ``a_candidate_marks``, ``a_candidate_tracked``
+     - The candidate carries exactly the marks of the records followed in it
+   * - ``a_slot_marks``, ``a_tracked_slot``
+     - A FIFO word that starts a record carries exactly the marks of the
+       records followed to that word
+   * - ``a_one_place``, ``a_chosen_first``, ``a_chosen_second``,
+       ``a_second_chosen_after_first``
+     - A marked record is in one place at most, and only once chosen
+   * - ``a_candidate_order``, ``a_fifo_order``, ``a_seen_order``,
+       ``a_first_seen_gone``, ``a_second_seen_gone``
+     - The later record is never further along than a first one still
+       waiting, and a record sent is no longer held
 
 7. X-start run
 ==============

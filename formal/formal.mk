@@ -14,10 +14,8 @@ FORMAL_TIMEOUT ?= 600
 
 FORMAL_PROOFS := fifo head jump_arb ctrl_rec
 
-# prove_channel_order is left out: abc pdr has not decided it in 20 minutes.
-# It runs alone with make formal-channel-order.
 FORMAL_TASKS_ctrl_rec := prove_framing prove_order prove_entry prove_grant prove_hold \
-  cover_live cover_channel
+  prove_channel_order cover_live cover_channel
 
 .PHONY: formal xstart
 

@@ -19,6 +19,7 @@ module glj_ctrl_rec_formal
     parameter bit CHECK_HOLD = 1'b1,
     parameter bit CHECK_GRANT = 1'b1,
     parameter bit ORDER_ACROSS = 1'b0,
+    parameter bit CHECK_CHANNEL = 1'b0,
     localparam int SOURCE_W = $clog2(RECORD_SOURCES),
     localparam int EVENT_CODE_W = $bits(glj_event_e)
 ) (
@@ -656,6 +657,273 @@ module glj_ctrl_rec_formal
 
     a_second_after_first :
     assert property (@(posedge i_clk) !checking || !track_live_r[MARK_SECOND] || first_chosen_r);
+  end
+
+  // ==========================================================================
+  // Marked records past the grant
+  // ==========================================================================
+
+  // From its grant a marked record is followed through the candidate and,
+  // by the number of words ahead of its first word, through the record
+  // FIFO. The invariants tie the marks in the queue heads, the candidate and
+  // every FIFO word that starts a record to this tracking, which makes the
+  // channel order at the port inductive at queues of one.
+  localparam int FIFO_SLOT_W = $clog2(REC_FIFO_DEPTH + 1);
+  localparam int FIFO_PTR_W = $clog2(REC_FIFO_DEPTH);
+  localparam int FIFO_WORD_W = REC_W + 1;
+
+  function automatic logic [MARK_W-1:0] start_mark(logic [REC_W-1:0] word);
+    glj_rec_event_t     as_event;
+    glj_rec_track0_t    as_track;
+    glj_ctrl_rec_acq0_t as_acq;
+    as_event = word;
+    as_track = word;
+    as_acq   = word;
+    case (glj_rec_type_e'(word[REC_W-1-:TYPE_W]))
+      REC_TRACK: return as_track.ref_index[MARK_W-1:0];
+      REC_ACQ:   return as_acq.s0[MARK_W-1:0];
+      default:   return as_event.index[MARK_W-1:0];
+    endcase
+  endfunction
+
+  logic [     MARK_W-1:0]                  in_cand_r;
+  logic [     MARK_W-1:0]                  in_fifo_r;
+  logic [     MARK_W-1:0][FIFO_SLOT_W-1:0] fifo_ahead_r;
+  logic [REC_FIFO_DEPTH-1:0][FIFO_WORD_W-1:0] fifo_slot;
+  logic [REC_FIFO_DEPTH-1:0]               slot_starts;
+  logic [     MARK_W-1:0]                  cand_mark;
+  logic [  FIFO_SLOT_W-1:0]                fifo_level;
+  logic [   FIFO_PTR_W-1:0]                fifo_rd_ptr;
+  logic [   FIFO_PTR_W-1:0]                fifo_wr_ptr;
+  logic                                    fifo_out;
+  logic                                    tail_ends_record;
+
+  assign fifo_level  = FIFO_SLOT_W'(u_dut.fifo_count);
+  assign fifo_rd_ptr = FIFO_PTR_W'(u_dut.u_record_fifo.g_flops.rd_ptr_r);
+  assign fifo_wr_ptr = FIFO_PTR_W'(u_dut.u_record_fifo.g_flops.wr_ptr_r);
+  assign fifo_out    = u_dut.fifo_pop;
+  assign cand_mark   = start_mark(u_dut.cand_word_r[0]);
+
+  // FIFO words in output order: slot 0 is the word at the port
+  logic [REC_FIFO_DEPTH-1:0][FIFO_WORD_W-1:0] fifo_mem;
+
+  for (genvar entry = 0; entry < REC_FIFO_DEPTH; entry++) begin : g_fifo_mem
+    assign fifo_mem[entry] = u_dut.u_record_fifo.g_flops.mem[entry];
+  end
+
+  // Record position and length of every FIFO word, written with the word
+  logic [REC_FIFO_DEPTH-1:0][POS_W-1:0] word_pos_r;
+  logic [REC_FIFO_DEPTH-1:0][POS_W-1:0] word_len_r;
+  logic [REC_FIFO_DEPTH-1:0][POS_W-1:0] slot_pos;
+  logic [REC_FIFO_DEPTH-1:0][POS_W-1:0] slot_len;
+
+  always_ff @(posedge i_clk) begin
+    if (u_dut.fifo_push) begin
+      word_pos_r[fifo_wr_ptr] <= u_dut.word_pending ? POS_W'(u_dut.word_index_r) : '0;
+      word_len_r[fifo_wr_ptr] <= POS_W'(u_dut.cand_words_r);
+    end
+  end
+
+  for (genvar slot = 0; slot < REC_FIFO_DEPTH; slot++) begin : g_slot
+    logic [FIFO_PTR_W-1:0] address;
+
+    assign address         = fifo_rd_ptr + FIFO_PTR_W'(slot);
+    assign slot_pos[slot]  = word_pos_r[address];
+    assign slot_len[slot]  = word_len_r[address];
+    assign fifo_slot[slot] = fifo_mem[address];
+
+    if (slot == 0) begin : g_head
+      assign slot_starts[slot] = (position_r == '0);
+    end else begin : g_next
+      assign slot_starts[slot] = fifo_slot[slot-1][REC_W];
+    end
+  end
+
+  logic [FIFO_PTR_W-1:0] tail_slot;
+
+  assign tail_slot = FIFO_PTR_W'(fifo_level - 1'b1);
+  assign tail_ends_record = (fifo_level == '0) ? (position_r == '0) : fifo_slot[tail_slot][REC_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_cand_r <= '0;
+      in_fifo_r <= '0;
+    end else begin
+      for (int mark_index = 0; mark_index < MARK_W; mark_index++) begin
+        if (track_granted[mark_index]) begin
+          in_cand_r[mark_index] <= 1'b1;
+        end else if (in_cand_r[mark_index] && u_dut.cand_consume) begin
+          in_cand_r[mark_index] <= 1'b0;
+        end
+        if (in_cand_r[mark_index] && u_dut.cand_accept) begin
+          in_fifo_r[mark_index] <= 1'b1;
+        end else if (in_fifo_r[mark_index] && fifo_out && (fifo_ahead_r[mark_index] == '0)) begin
+          in_fifo_r[mark_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int mark_index = 0; mark_index < MARK_W; mark_index++) begin
+      if (in_cand_r[mark_index] && u_dut.cand_accept) begin
+        fifo_ahead_r[mark_index] <= fifo_level - FIFO_SLOT_W'(fifo_out);
+      end else if (fifo_out && (fifo_ahead_r[mark_index] != '0)) begin
+        fifo_ahead_r[mark_index] <= fifo_ahead_r[mark_index] - 1'b1;
+      end
+    end
+  end
+
+  if (CHECK_CHANNEL) begin : g_channel_invariants
+    // Record FIFO shape
+    a_fifo_level :
+    assert property (@(posedge i_clk)
+        !checking || ((int'(fifo_level) <= REC_FIFO_DEPTH) &&
+                      (FIFO_PTR_W'(int'(fifo_rd_ptr) + int'(fifo_level)) == fifo_wr_ptr)));
+
+    a_tail_state :
+    assert property (@(posedge i_clk) !checking || (tail_ends_record == !u_dut.word_pending));
+
+    // Record framing inside the FIFO and at the port
+    for (genvar slot = 0; slot < REC_FIFO_DEPTH; slot++) begin : g_slot_frame
+      a_slot_frame :
+      assert property (@(posedge i_clk)
+          !checking || (slot >= int'(fifo_level)) ||
+          ((slot_len[slot] != '0) && (int'(slot_len[slot]) <= MAX_RECORD_WORDS) &&
+           (slot_pos[slot] < slot_len[slot]) &&
+           (fifo_slot[slot][REC_W] == (slot_pos[slot] == slot_len[slot] - 1'b1))));
+
+      if (slot == 0) begin : g_head
+        a_head_position :
+        assert property (@(posedge i_clk)
+            !checking || (fifo_level == '0) || (slot_pos[0] == position_r));
+      end else begin : g_next
+        a_next_position :
+        assert property (@(posedge i_clk)
+            !checking || (slot >= int'(fifo_level)) ||
+            (fifo_slot[slot-1][REC_W] ? (slot_pos[slot] == '0) :
+             ((slot_pos[slot] == slot_pos[slot-1] + 1'b1) && (slot_len[slot] == slot_len[slot-1]))));
+      end
+    end
+
+    a_pending_words :
+    assert property (@(posedge i_clk)
+        !checking || !u_dut.word_pending ||
+        ((u_dut.word_index_r < u_dut.cand_words_r) && (u_dut.cand_valid_r) &&
+         (int'(fifo_level) + int'(u_dut.cand_words_r) - int'(u_dut.word_index_r) <=
+          REC_FIFO_DEPTH) &&
+         ((fifo_level == '0) ? (position_r == POS_W'(u_dut.word_index_r)) :
+          ((slot_pos[tail_slot] + 1'b1 == POS_W'(u_dut.word_index_r)) &&
+           (slot_len[tail_slot] == POS_W'(u_dut.cand_words_r))))));
+
+    a_candidate_words :
+    assert property (@(posedge i_clk)
+        !checking || !u_dut.cand_valid_r ||
+        ((u_dut.cand_words_r != '0) && (int'(u_dut.cand_words_r) <= MAX_RECORD_WORDS)));
+
+    // Queue heads carry exactly the marks of the records tracked there
+    for (genvar source = 0; source < RECORD_SOURCES; source++) begin : g_head_marks
+      logic [MARK_W-1:0] head_mark;
+      logic [MARK_W-1:0] head_tracked;
+
+      if (source < EVENT_SOURCES) begin : g_event
+        assign head_mark = u_dut.event_head[source].index[MARK_W-1:0];
+      end else if (source == SOURCE_TRACK) begin : g_track
+        assign head_mark = u_dut.track_head.ref_index[MARK_W-1:0];
+      end else begin : g_acq
+        assign head_mark = u_dut.acq_head.result.s0[MARK_W-1:0];
+      end
+
+      for (genvar mark_index = 0; mark_index < MARK_W; mark_index++) begin : g_tracked
+        assign head_tracked[mark_index] = track_live_r[mark_index] &&
+            (track_source_r[mark_index] == SOURCE_W'(source));
+      end
+
+      a_head_marks :
+      assert property (@(posedge i_clk)
+          !checking || (queue_level[source] == '0) || (head_mark == head_tracked));
+
+      a_empty_queue_untracked :
+      assert property (@(posedge i_clk)
+          !checking || (queue_level[source] != '0) || (head_tracked == '0));
+    end
+
+    // Candidate
+    a_candidate_marks :
+    assert property (@(posedge i_clk)
+        !checking || !u_dut.cand_valid_r || u_dut.word_pending || (cand_mark == in_cand_r));
+
+    a_candidate_tracked :
+    assert property (@(posedge i_clk)
+        !checking || (in_cand_r == '0) || (u_dut.cand_valid_r && !u_dut.word_pending));
+
+    // FIFO words that start a record
+    for (genvar slot = 0; slot < REC_FIFO_DEPTH; slot++) begin : g_slot_marks
+      logic [MARK_W-1:0] slot_tracked;
+
+      for (genvar mark_index = 0; mark_index < MARK_W; mark_index++) begin : g_tracked
+        assign slot_tracked[mark_index] = in_fifo_r[mark_index] &&
+            (fifo_ahead_r[mark_index] == FIFO_SLOT_W'(slot));
+      end
+
+      a_slot_marks :
+      assert property (@(posedge i_clk)
+          !checking || (slot >= int'(fifo_level)) || !slot_starts[slot] ||
+          (start_mark(fifo_slot[slot][REC_W-1:0]) == slot_tracked));
+    end
+
+    for (genvar mark_index = 0; mark_index < MARK_W; mark_index++) begin : g_fifo_tracked
+      a_tracked_slot :
+      assert property (@(posedge i_clk)
+          !checking || !in_fifo_r[mark_index] ||
+          ((fifo_ahead_r[mark_index] < fifo_level) && slot_starts[fifo_ahead_r[mark_index]]));
+
+      a_one_place :
+      assert property (@(posedge i_clk)
+          !checking || ($countones({track_live_r[mark_index], in_cand_r[mark_index],
+                                    in_fifo_r[mark_index]}) <= 1));
+    end
+
+    a_chosen_first :
+    assert property (@(posedge i_clk)
+        !checking || first_chosen_r ||
+        !(track_live_r[MARK_FIRST] || in_cand_r[MARK_FIRST] || in_fifo_r[MARK_FIRST] ||
+          first_seen_r));
+
+    a_chosen_second :
+    assert property (@(posedge i_clk)
+        !checking || second_chosen_r ||
+        !(track_live_r[MARK_SECOND] || in_cand_r[MARK_SECOND] || in_fifo_r[MARK_SECOND] ||
+          second_seen_r));
+
+    a_second_chosen_after_first :
+    assert property (@(posedge i_clk) !checking || !second_chosen_r || first_chosen_r);
+
+    // The second record is never further along than a pending first
+    a_candidate_order :
+    assert property (@(posedge i_clk)
+        !checking || !in_cand_r[MARK_SECOND] || !track_live_r[MARK_FIRST]);
+
+    a_fifo_order :
+    assert property (@(posedge i_clk)
+        !checking || !in_fifo_r[MARK_SECOND] ||
+        (!track_live_r[MARK_FIRST] && !in_cand_r[MARK_FIRST] &&
+         (!in_fifo_r[MARK_FIRST] || (fifo_ahead_r[MARK_FIRST] < fifo_ahead_r[MARK_SECOND]))));
+
+    a_seen_order :
+    assert property (@(posedge i_clk)
+        !checking || !second_seen_r ||
+        !(track_live_r[MARK_FIRST] || in_cand_r[MARK_FIRST] || in_fifo_r[MARK_FIRST]));
+
+    a_first_seen_gone :
+    assert property (@(posedge i_clk)
+        !checking || !first_seen_r ||
+        !(track_live_r[MARK_FIRST] || in_cand_r[MARK_FIRST] || in_fifo_r[MARK_FIRST]));
+
+    a_second_seen_gone :
+    assert property (@(posedge i_clk)
+        !checking || !second_seen_r ||
+        !(track_live_r[MARK_SECOND] || in_cand_r[MARK_SECOND] || in_fifo_r[MARK_SECOND]));
   end
 
   // Reachability

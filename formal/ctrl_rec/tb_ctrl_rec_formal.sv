@@ -46,6 +46,12 @@ module tb_ctrl_rec_formal #(
   logic [         REC_W-1:0]                   across_data;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                        across_last;
+  // The queue-of-one wrapper is checked by its own assertions alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                        channel_valid;
+  logic [         REC_W-1:0]                   channel_data;
+  logic                                        channel_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   glj_ctrl_rec_formal #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -91,6 +97,32 @@ module tb_ctrl_rec_formal #(
       .m_axis_rec_tvalid(across_valid),
       .m_axis_rec_tdata (across_data),
       .m_axis_rec_tlast (across_last)
+  );
+
+  // Channel order at queues of one with the invariants of its proof
+  glj_ctrl_rec_formal #(
+      .NUM_CHANNELS (NUM_CHANNELS),
+      .QUEUE_DEPTH  (1),
+      .LIVE_ONLY    (LIVE_ONLY),
+      .DRAIN_CLOCKS (DRAIN_CLOCKS),
+      .ORDER_ACROSS (1'b1),
+      .CHECK_CHANNEL(1'b1)
+  ) u_channel (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_valid          (valid),
+      .i_ch             (ch),
+      .i_gen            (gen),
+      .i_event_code     (event_code),
+      .i_acq_ends_run   (acq_ends_run),
+      .i_live_gen       (live_gen),
+      .i_pick_first     (pick_first),
+      .i_pick_second    (pick_second),
+      .i_pick_source    (pick_source),
+      .m_axis_rec_tready(rec_ready),
+      .m_axis_rec_tvalid(channel_valid),
+      .m_axis_rec_tdata (channel_data),
+      .m_axis_rec_tlast (channel_last)
   );
 
   initial begin
