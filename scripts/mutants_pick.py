@@ -58,11 +58,14 @@ def test_of(path):
 
 
 def main():
-    print("# Deliberate test bugs: each row is a one-line fault applied to a copy of rtl/, never to the product.")
-    print("id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest")
+    # A second argument continues an existing table from that row number.
+    first = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    if first == 1:
+        print("# Deliberate test bugs: each row is a one-line fault applied to a copy of rtl/, never to the product.")
+        print("id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest")
     with open(sys.argv[1]) as drawn:
         rows = [line.rstrip("\n").split("\t") for line in drawn if line.strip()]
-    for number, (path, line, kind) in enumerate(rows, start=1):
+    for number, (path, line, kind) in enumerate(rows, start=first):
         with open(path) as source:
             text = source.read().split("\n")[int(line) - 1]
         code = text.split("//")[0]

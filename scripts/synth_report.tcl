@@ -32,9 +32,11 @@ proc unit_of { name } {
 
 set block [ord::get_db_block]
 array set cell_count {}
+array set flop_count {}
 array set macro_count {}
 array set cell_area {}
 set total_cells 0
+set total_flops 0
 set total_macros 0
 
 foreach inst [$block getInsts] {
@@ -46,6 +48,7 @@ foreach inst [$block getInsts] {
   set unit [unit_of [$inst getName]]
   if { ![info exists cell_count($unit)] } {
     set cell_count($unit) 0
+    set flop_count($unit) 0
     set macro_count($unit) 0
     set cell_area($unit) 0.0
   }
@@ -55,6 +58,10 @@ foreach inst [$block getInsts] {
   } else {
     incr cell_count($unit)
     incr total_cells
+    if { [$master isSequential] } {
+      incr flop_count($unit)
+      incr total_flops
+    }
   }
   set area [expr { [ord::dbu_to_microns [$master getWidth]] * [ord::dbu_to_microns [$master getHeight]] }]
   set cell_area($unit) [expr { $cell_area($unit) + $area }]
@@ -89,8 +96,8 @@ set channel [open $report_file w]
 puts $channel "Design $::env(DESIGN_NAME), corner $::env(CORNER), after floorplan"
 puts $channel "Slack in ps at setup, paths from $reset_port excluded"
 puts $channel ""
-puts $channel [format "%-24s %10s %8s %12s %12s %12s" \
-  Unit Cells Macros "Area um2" "Slack to" "Slack from"]
+puts $channel [format "%-24s %10s %8s %8s %12s %12s %12s" \
+  Unit Cells Flops Macros "Area um2" "Slack to" "Slack from"]
 
 foreach unit [lsort [array names cell_count]] {
   if { $unit eq $top_level } {
@@ -107,8 +114,8 @@ foreach unit [lsort [array names cell_count]] {
       set unit_cells [get_cells -quiet "$unit/*"]
     }
   }
-  puts $channel [format "%-24s %10d %8d %12.1f %12s %12s" $unit \
-    $cell_count($unit) $macro_count($unit) $cell_area($unit) \
+  puts $channel [format "%-24s %10d %8d %8d %12.1f %12s %12s" $unit \
+    $cell_count($unit) $flop_count($unit) $macro_count($unit) $cell_area($unit) \
     [worst_slack -to $unit_cells] [worst_slack -from $unit_cells]]
 }
 
@@ -142,6 +149,15 @@ foreach unit [lsort [array names cell_count]] {
 
 set worst [sta::worst_slack_cmd max]
 puts $channel ""
-puts $channel [format "Total cells %d, macros %d, worst slack %.0f ps" \
-  $total_cells $total_macros [sta::time_sta_ui $worst]]
+puts $channel [format "Total cells %d, flops %d, macros %d, worst slack %.0f ps" \
+  $total_cells $total_flops $total_macros [sta::time_sta_ui $worst]]
+
+# Hold at the fast corner, with the clock still ideal before clock tree
+# synthesis
+set hold_paths [find_timing_paths -path_delay min -corner BC -group_path_count 1]
+if { [llength $hold_paths] == 0 } {
+  error "no hold path found at corner BC"
+}
+puts $channel [format "Worst hold slack at BC %.0f ps (ideal clock)" \
+  [sta::time_sta_ui [[lindex $hold_paths 0] slack]]]
 close $channel
