@@ -30,7 +30,8 @@ FORMAL_VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign
 FORMAL_TB_PKG := dv/unit/common/glj_tb_pkg.sv
 FORMAL_FIFO_FILES := rtl/common/glj_ram_1r1w.sv rtl/common/glj_fifo.sv $(FORMAL_TB_PKG) \
   formal/fifo/glj_fifo_formal.sv formal/fifo/tb_fifo_formal.sv
-FORMAL_HEAD_FILES := rtl/pkg/glj_pkg.sv rtl/head/glj_head.sv $(FORMAL_TB_PKG) \
+FORMAL_HEAD_FILES := rtl/pkg/glj_pkg.sv rtl/common/glj_ram_1r1w.sv rtl/head/glj_head.sv \
+  $(FORMAL_TB_PKG) \
   formal/head/glj_head_formal.sv formal/head/tb_head_formal.sv
 FORMAL_ARB_FILES := rtl/pkg/glj_pkg.sv rtl/top/glj_jump_arb.sv $(FORMAL_TB_PKG) \
   formal/jump_arb/glj_jump_arb_formal.sv formal/jump_arb/tb_jump_arb_formal.sv

@@ -343,8 +343,10 @@ module glj_head_formal
 
   // The model state equals the unit's own state, which makes the proof
   // one-step inductive.
-  logic [1:0] expect_run[NUM_CHANNELS];
-  logic [1:0] expect_arm_run[NUM_CHANNELS];
+  logic         [1:0] expect_run    [NUM_CHANNELS];
+  logic         [1:0] expect_arm_run[NUM_CHANNELS];
+  glj_arm_row_t       model_row     [NUM_CHANNELS];
+  glj_arm_row_t       table_row     [NUM_CHANNELS];
 
   a_input_register :
   assert property (@(posedge i_clk)
@@ -364,12 +366,23 @@ module glj_head_formal
     a_armed_state :
     assert property (@(posedge i_clk) !checking || (u_dut.armed_r[ch] == model_armed_r[ch]));
 
+    assign model_row[ch] = '{
+            gen: model_arm_gen_r[ch],
+            run: glj_run_e'(expect_arm_run[ch]),
+            next_sample: model_next_r[ch],
+            index: model_target_r[ch]
+        };
+
+    assign table_row[ch] = u_dut.u_arm_table.g_array.mem[ch];
+
     a_arm_contents :
     assert property (@(posedge i_clk)
-        !checking || !model_armed_r[ch] || ((u_dut.armed_next_r[ch] == model_next_r[ch]) &&
-        (u_dut.armed_index_r[ch] == model_target_r[ch]) &&
-        (u_dut.armed_gen_r[ch] == model_arm_gen_r[ch]) &&
-        (u_dut.armed_run_r[ch] == expect_arm_run[ch])));
+        !checking || !model_armed_r[ch] || (table_row[ch] == model_row[ch]));
+
+    // The row seen on the head clock, from the table or forwarded
+    a_arm_at_head :
+    assert property (@(posedge i_clk)
+        !checking || !(sample_here[ch] && model_armed_r[ch]) || (u_dut.armed_row == model_row[ch]));
   end
 `endif
 

@@ -18,11 +18,12 @@ cover: depth 12
 smtbmc yices
 
 [script]
-ch2: read_slang -D FORMAL -D SYNTHESIS -G NUM_CHANNELS=2 --top glj_head_formal glj_pkg.sv glj_head.sv glj_head_formal.sv
-ch4: read_slang -D FORMAL -D SYNTHESIS -G NUM_CHANNELS=4 --top glj_head_formal glj_pkg.sv glj_head.sv glj_head_formal.sv
+ch2: read_slang -D FORMAL -D SYNTHESIS -G NUM_CHANNELS=2 --top glj_head_formal glj_pkg.sv glj_ram_1r1w.sv glj_head.sv glj_head_formal.sv
+ch4: read_slang -D FORMAL -D SYNTHESIS -G NUM_CHANNELS=4 --top glj_head_formal glj_pkg.sv glj_ram_1r1w.sv glj_head.sv glj_head_formal.sv
 prep -top glj_head_formal
 
 [files]
 ../../rtl/pkg/glj_pkg.sv
+../../rtl/common/glj_ram_1r1w.sv
 ../../rtl/head/glj_head.sv
 glj_head_formal.sv

@@ -24,6 +24,7 @@ module glj_head
 
   localparam int LATENCY = 2;
   localparam int SLOT_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int ARM_ROW_W = $bits(glj_arm_row_t);
 
   // ==========================================================================
   // Input register
@@ -54,23 +55,78 @@ module glj_head
   // Channel state
   // ==========================================================================
 
-  logic     [INDEX_W-1:0] index_r        [NUM_CHANNELS];
-  glj_run_e               run_r          [NUM_CHANNELS];
-  logic     [  GEN_W-1:0] gen_r          [NUM_CHANNELS];
-  logic                   armed_r        [NUM_CHANNELS];
-  logic                   armed_next_r   [NUM_CHANNELS];
-  logic     [INDEX_W-1:0] armed_index_r  [NUM_CHANNELS];
-  logic     [  GEN_W-1:0] armed_gen_r    [NUM_CHANNELS];
-  glj_run_e               armed_run_r    [NUM_CHANNELS];
+  logic         [  INDEX_W-1:0] index_r       [NUM_CHANNELS];
+  glj_run_e                     run_r         [NUM_CHANNELS];
+  logic         [    GEN_W-1:0] gen_r         [NUM_CHANNELS];
+  logic                         armed_r       [NUM_CHANNELS];
 
-  logic     [INDEX_W-1:0] index_nxt      [NUM_CHANNELS];
-  glj_run_e               run_nxt        [NUM_CHANNELS];
-  logic     [  GEN_W-1:0] gen_nxt        [NUM_CHANNELS];
-  logic                   armed_nxt      [NUM_CHANNELS];
-  logic                   armed_next_nxt [NUM_CHANNELS];
-  logic     [INDEX_W-1:0] armed_index_nxt[NUM_CHANNELS];
-  logic     [  GEN_W-1:0] armed_gen_nxt  [NUM_CHANNELS];
-  glj_run_e               armed_run_nxt  [NUM_CHANNELS];
+  logic         [  INDEX_W-1:0] index_nxt     [NUM_CHANNELS];
+  glj_run_e                     run_nxt       [NUM_CHANNELS];
+  logic         [    GEN_W-1:0] gen_nxt       [NUM_CHANNELS];
+  logic                         armed_nxt     [NUM_CHANNELS];
+
+  // ==========================================================================
+  // Arm table
+  // ==========================================================================
+
+  logic                         read_accept;
+  logic         [   SLOT_W-1:0] read_slot;
+  logic         [   SLOT_W-1:0] arm_slot;
+  glj_arm_row_t                 arm_row;
+  logic         [ARM_ROW_W-1:0] table_rd_data;
+  logic                         forward_nxt;
+  logic                         forward_r;
+  glj_arm_row_t                 forward_row_r;
+  glj_arm_row_t                 armed_row;
+
+  if (NUM_CHANNELS < MAX_CHANNELS) begin : g_read_check
+    assign read_accept = s_axis_sample_tvalid && (s_axis_sample_tuser < CH_W'(NUM_CHANNELS));
+  end else begin : g_read_all
+    assign read_accept = s_axis_sample_tvalid;
+  end
+
+  assign read_slot           = s_axis_sample_tuser[SLOT_W-1:0];
+  assign arm_slot            = i_arm.ch[SLOT_W-1:0];
+
+  assign arm_row.gen         = i_arm.gen;
+  assign arm_row.run         = i_arm.run;
+  assign arm_row.next_sample = i_arm.next_sample;
+  assign arm_row.index       = i_arm.index;
+
+  // The row is read as the sample enters and used on the head clock
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(ARM_ROW_W)
+  ) u_arm_table (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_arm.valid),
+      .i_wr_addr(arm_slot),
+      .i_wr_data(arm_row),
+      .i_wr_mask('1),
+      .i_rd_en  (read_accept),
+      .i_rd_addr(read_slot),
+      .o_rd_data(table_rd_data)
+  );
+
+  // An arm on the clock its channel's sample enters is written too late for
+  // that read, so the arm is carried to the head clock beside the table.
+  assign forward_nxt = read_accept && i_arm.valid && (arm_slot == read_slot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forward_r <= 1'b0;
+    end else begin
+      forward_r <= forward_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (forward_nxt) begin
+      forward_row_r <= arm_row;
+    end
+  end
+
+  assign armed_row = forward_r ? forward_row_r : glj_arm_row_t'(table_rd_data);
 
   // ==========================================================================
   // Start decision for the sample at the head
@@ -85,11 +141,9 @@ module glj_head
   glj_run_e               run_now;
   logic     [  GEN_W-1:0] gen_now;
   logic     [ SLOT_W-1:0] slot;
-  logic     [ SLOT_W-1:0] arm_slot;
   logic     [ SLOT_W-1:0] stop_slot;
 
   assign slot      = in_ch_r[SLOT_W-1:0];
-  assign arm_slot  = i_arm.ch[SLOT_W-1:0];
   assign stop_slot = i_stop.ch[SLOT_W-1:0];
 
   if (NUM_CHANNELS < MAX_CHANNELS) begin : g_channel_check
@@ -101,12 +155,12 @@ module glj_head
   // An arm for the next sample starts on whatever index comes and is never
   // refused.
   assign sample_index  = index_r[slot];
-  assign distance      = armed_index_r[slot] - sample_index;
-  assign index_hit     = armed_next_r[slot] || (armed_index_r[slot] == sample_index);
+  assign distance      = armed_row.index - sample_index;
+  assign index_hit     = armed_row.next_sample || (armed_row.index == sample_index);
   assign start_hit     = armed_r[slot] && index_hit;
-  assign start_refused = armed_r[slot] && !armed_next_r[slot] && distance[INDEX_W-1];
-  assign run_now       = start_hit ? armed_run_r[slot] : run_r[slot];
-  assign gen_now       = start_hit ? armed_gen_r[slot] : gen_r[slot];
+  assign start_refused = armed_r[slot] && !armed_row.next_sample && distance[INDEX_W-1];
+  assign run_now       = start_hit ? armed_row.run : run_r[slot];
+  assign gen_now       = start_hit ? armed_row.gen : gen_r[slot];
 
   // ==========================================================================
   // Per-channel update
@@ -115,20 +169,16 @@ module glj_head
   // The sample is applied first, then the arm, then the stop, so a request
   // on the same clock as a sample of its channel acts from the next sample.
   always_comb begin
-    index_nxt       = index_r;
-    run_nxt         = run_r;
-    gen_nxt         = gen_r;
-    armed_nxt       = armed_r;
-    armed_next_nxt  = armed_next_r;
-    armed_index_nxt = armed_index_r;
-    armed_gen_nxt   = armed_gen_r;
-    armed_run_nxt   = armed_run_r;
+    index_nxt = index_r;
+    run_nxt   = run_r;
+    gen_nxt   = gen_r;
+    armed_nxt = armed_r;
 
     if (sample_valid) begin
       index_nxt[slot] = sample_index + 1'b1;
       if (start_hit) begin
-        run_nxt[slot] = armed_run_r[slot];
-        gen_nxt[slot] = armed_gen_r[slot];
+        run_nxt[slot] = armed_row.run;
+        gen_nxt[slot] = armed_row.gen;
       end
       if (start_hit || start_refused) begin
         armed_nxt[slot] = 1'b0;
@@ -136,11 +186,7 @@ module glj_head
     end
 
     if (i_arm.valid) begin
-      armed_nxt[arm_slot]       = 1'b1;
-      armed_next_nxt[arm_slot]  = i_arm.next_sample;
-      armed_index_nxt[arm_slot] = i_arm.index;
-      armed_gen_nxt[arm_slot]   = i_arm.gen;
-      armed_run_nxt[arm_slot]   = i_arm.run;
+      armed_nxt[arm_slot] = 1'b1;
     end
 
     if (i_stop.valid) begin
@@ -153,24 +199,16 @@ module glj_head
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        index_r[ch]       <= '0;
-        run_r[ch]         <= RUN_OFF;
-        gen_r[ch]         <= '0;
-        armed_r[ch]       <= 1'b0;
-        armed_next_r[ch]  <= 1'b0;
-        armed_index_r[ch] <= '0;
-        armed_gen_r[ch]   <= '0;
-        armed_run_r[ch]   <= RUN_OFF;
+        index_r[ch] <= '0;
+        run_r[ch]   <= RUN_OFF;
+        gen_r[ch]   <= '0;
+        armed_r[ch] <= 1'b0;
       end
     end else begin
-      index_r       <= index_nxt;
-      run_r         <= run_nxt;
-      gen_r         <= gen_nxt;
-      armed_r       <= armed_nxt;
-      armed_next_r  <= armed_next_nxt;
-      armed_index_r <= armed_index_nxt;
-      armed_gen_r   <= armed_gen_nxt;
-      armed_run_r   <= armed_run_nxt;
+      index_r <= index_nxt;
+      run_r   <= run_nxt;
+      gen_r   <= gen_nxt;
+      armed_r <= armed_nxt;
     end
   end
 
@@ -194,19 +232,25 @@ module glj_head
   end
 
   always_ff @(posedge i_clk) begin
-    head_r.sb.ch          <= in_ch_r;
-    head_r.sb.index       <= sample_index;
-    head_r.sb.gen         <= gen_now;
-    head_r.sb.active      <= (run_now != RUN_OFF);
-    head_r.sb.start       <= start_hit;
-    head_r.sb.acq         <= (run_now == RUN_ACQ);
-    head_r.sb.agc_en      <= i_agc_enable[slot];
-    head_r.sample         <= in_sample_r;
+    head_r.sb.ch     <= in_ch_r;
+    head_r.sb.index  <= sample_index;
+    head_r.sb.gen    <= gen_now;
+    head_r.sb.active <= (run_now != RUN_OFF);
+    head_r.sb.start  <= start_hit;
+    head_r.sb.acq    <= (run_now == RUN_ACQ);
+    head_r.sb.agc_en <= i_agc_enable[slot];
+    head_r.sample    <= in_sample_r;
+  end
 
-    start_event_r.ch      <= in_ch_r;
-    start_event_r.gen     <= armed_gen_r[slot];
-    start_event_r.refused <= start_refused;
-    start_event_r.index   <= armed_next_r[slot] ? sample_index : armed_index_r[slot];
+  // The table row of a channel never armed since power-up is unknown, so the
+  // event fields are loaded only on a decision, which needs the armed flag.
+  always_ff @(posedge i_clk) begin
+    if (sample_valid && (start_hit || start_refused)) begin
+      start_event_r.ch      <= in_ch_r;
+      start_event_r.gen     <= armed_row.gen;
+      start_event_r.refused <= start_refused;
+      start_event_r.index   <= armed_row.next_sample ? sample_index : armed_row.index;
+    end
   end
 
   assign o_head        = head_r;
@@ -286,6 +330,31 @@ module glj_head
       sample_prev_r[ch] <= sample_valid && (slot == SLOT_W'(ch));
     end
   end
+
+  // Reference copy of the arm rows, written on the arm clock
+  glj_arm_row_t arm_reference_r[NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (i_arm.valid) begin
+      arm_reference_r[arm_slot] <= arm_row;
+    end
+  end
+
+  a_arm_row_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sample_valid && armed_r[slot]) |-> (armed_row == arm_reference_r[slot]))
+  else $error("arm row of channel %0d differs from the last arm", in_ch_r);
+
+  a_arm_forward_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (read_accept && i_arm.valid && (arm_slot == read_slot)) |=> forward_r);
+
+  c_arm_forward_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sample_valid && forward_r && start_hit);
+
+  c_arm_forward_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      sample_valid && forward_r && start_refused);
 
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_index_checks
     a_index_step :

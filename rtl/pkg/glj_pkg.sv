@@ -322,6 +322,14 @@ package glj_pkg;
     logic [INDEX_W-1:0] index;
   } glj_arm_t;
 
+  // Row of the head's arm table
+  typedef struct packed {
+    logic [GEN_W-1:0] gen;
+    glj_run_e run;
+    logic next_sample;
+    logic [INDEX_W-1:0] index;
+  } glj_arm_row_t;
+
   typedef struct packed {
     logic valid;
     logic [CH_W-1:0] ch;

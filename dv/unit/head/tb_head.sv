@@ -12,7 +12,7 @@ module tb_head #(
   import glj_pkg::*;
   import glj_tb_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = TRIALS * (CYCLES_PER_TRIAL + 20) + 1000;
+  localparam int WATCHDOG_CYCLES = TRIALS * (CYCLES_PER_TRIAL + 20) + 2000;
   localparam int MIN_CHECKS = TRIALS * CYCLES_PER_TRIAL;
   localparam logic [INDEX_W-1:0] HALF_RANGE = 32'h8000_0000;
 
@@ -259,6 +259,99 @@ module tb_head #(
     end
   endtask
 
+  // ==========================================================================
+  // Arm around the matching sample
+  // ==========================================================================
+
+  // A channel sends on every clock and is armed for its sixth sample, on a
+  // clock from three before that sample enters to two after. Offset 0 is the
+  // arm on the entry clock, which takes the forwarding path of the arm table,
+  // and offset 1 is the arm on the head clock of the matching sample.
+  localparam int ARM_OFFSET_MIN = -3;
+  localparam int ARM_OFFSET_MAX = 2;
+  localparam int ARM_OFFSETS = ARM_OFFSET_MAX - ARM_OFFSET_MIN + 1;
+  localparam int MATCH_SAMPLE = 5;
+  localparam int RUN_SAMPLES = 12;
+
+  int unsigned directed_cases[ARM_OFFSETS];
+
+  task automatic directed_clock(int trial_index, int cycle, bit valid, int ch, glj_arm_t arm_in,
+                                glj_stop_t stop_in, ref int unsigned events,
+                                ref int unsigned started, ref int unsigned refused,
+                                ref logic [INDEX_W-1:0] event_index);
+    @(negedge clk);
+    check_outputs(trial_index, cycle);
+    if (start_event.valid && (start_event.ch == CH_W'(ch))) begin
+      events++;
+      event_index = start_event.index;
+      if (start_event.refused) begin
+        refused++;
+      end else begin
+        started++;
+      end
+    end
+    tvalid = valid;
+    tuser  = CH_W'(ch);
+    tdata  = $urandom();
+    arm    = arm_in;
+    stop   = stop_in;
+    model.clock(tvalid, tuser, tdata, arm, stop, agc_enable, expected_head, expected_event);
+  endtask
+
+  task automatic directed_arm(int trial_index, int offset);
+    int                        ch;
+    int                        arm_clock;
+    int unsigned               events;
+    int unsigned               started;
+    int unsigned               refused;
+    logic        [INDEX_W-1:0] event_index;
+    logic        [INDEX_W-1:0] target;
+    glj_arm_t                  arm_in;
+    glj_stop_t                 stop_in;
+
+    ch        = $urandom_range(NUM_CHANNELS - 1);
+    arm_clock = MATCH_SAMPLE + offset;
+    events    = 0;
+    started   = 0;
+    refused   = 0;
+
+    // Stop first so that no earlier arm is open, then let the pipeline drain
+    stop_in   = '{valid: 1'b1, ch: CH_W'(ch), gen: GEN_W'($urandom())};
+    directed_clock(trial_index, 0, 1'b0, ch, '0, stop_in, events, started, refused, event_index);
+    for (int idle = 1; idle < 4; idle++) begin
+      directed_clock(trial_index, idle, 1'b0, ch, '0, '0, events, started, refused, event_index);
+    end
+
+    target = model.next_index(ch) + INDEX_W'(MATCH_SAMPLE);
+    for (int step = 0; step < RUN_SAMPLES; step++) begin
+      arm_in = '0;
+      if (step == arm_clock) begin
+        arm_in.valid       = 1'b1;
+        arm_in.ch          = CH_W'(ch);
+        arm_in.gen         = GEN_W'($urandom());
+        arm_in.run         = RUN_TRACK;
+        arm_in.next_sample = 1'b0;
+        arm_in.index       = target;
+      end
+      directed_clock(trial_index, 4 + step, 1'b1, ch, arm_in, '0, events, started, refused,
+                     event_index);
+    end
+    for (int idle = 0; idle < 3; idle++) begin
+      directed_clock(trial_index, 4 + RUN_SAMPLES + idle, 1'b0, ch, '0, '0, events, started,
+                     refused, event_index);
+    end
+
+    result.check(events == 1, $sformatf("arm at offset %0d: %0d start events", offset, events));
+    result.check(event_index == target, $sformatf(
+                 "arm at offset %0d: event index %0d, expected %0d", offset, event_index, target));
+    if (offset <= 0) begin
+      result.check(started == 1, $sformatf("arm at offset %0d: not started", offset));
+    end else begin
+      result.check(refused == 1, $sformatf("arm at offset %0d: not refused", offset));
+    end
+    directed_cases[offset-ARM_OFFSET_MIN]++;
+  endtask
+
   initial begin
     int unsigned seed;
     int          run_ch;
@@ -367,8 +460,22 @@ module tb_head #(
       end
     end
 
+    // Directed arms, out of reset and with every AGC enable held
     @(negedge clk);
     check_outputs(TRIALS, 0);
+    rst_n = 1'b1;
+    tvalid = 1'b0;
+    arm = '0;
+    stop = '0;
+    model.clock(1'b0, '0, '0, arm, stop, agc_enable, expected_head, expected_event);
+    for (int repeat_index = 0; repeat_index < 4; repeat_index++) begin
+      for (int offset = ARM_OFFSET_MIN; offset <= ARM_OFFSET_MAX; offset++) begin
+        directed_arm(TRIALS + 1, offset);
+      end
+    end
+
+    @(negedge clk);
+    check_outputs(TRIALS + 2, 0);
 
     result.check(starts >= 100, $sformatf("only %0d starts", starts));
     result.check(refusals >= 100, $sformatf("only %0d refusals", refusals));
@@ -381,6 +488,10 @@ module tb_head #(
     for (int slot = 0; slot < 6; slot++) begin
       result.check(near_arms[slot] >= 10, $sformatf(
                    "only %0d arms at distance %0d", near_arms[slot], slot - 2));
+    end
+    for (int slot = 0; slot < ARM_OFFSETS; slot++) begin
+      result.check(directed_cases[slot] == 4, $sformatf(
+                   "%0d directed arms at offset %0d", directed_cases[slot], slot + ARM_OFFSET_MIN));
     end
     $display("starts %0d refusals %0d resets %0d stops while armed %0d far arms %0d", starts,
              refusals, resets, stops_while_armed, far_arms);
