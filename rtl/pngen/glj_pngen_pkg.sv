@@ -20,6 +20,23 @@ package glj_pngen_pkg;
     logic [CHIP_W-1:0] index;
   } glj_pngen_ctx_t;
 
+  // Alignment shift MAX_DEGREE - d of states, seeds and polynomials
+  localparam int ALIGN_SHIFT_W = $clog2(LFSR_W);
+
+  // Configuration row, with the period and degree stored in the form the
+  // step uses
+  typedef struct packed {
+    logic [LFSR_W-1:0]        poly_i;
+    logic [LFSR_W-1:0]        poly_q;
+    logic [LFSR_W-1:0]        seed_i;
+    logic [LFSR_W-1:0]        seed_q;
+    logic [LFSR_W-1:0]        start_i;
+    logic [LFSR_W-1:0]        start_q;
+    logic [CHIP_W-1:0]        start_chip;
+    logic [CHIP_W-1:0]        last_chip;
+    logic [ALIGN_SHIFT_W-1:0] shift;
+  } glj_pngen_cfg_t;
+
   // ==========================================================================
   // Jump engine
   // ==========================================================================
