@@ -10,7 +10,9 @@ Head, control and top-level design
 
 The head (``glj_head``) is the first stage of the sample pipeline. It owns
 every per-channel fact that decides whether a sample is processed: the sample
-index, the run mode, the generation and the armed start, all in reset flops.
+index, the run mode, the generation and the armed start. The index, run mode,
+generation and armed flag are reset flops, and the rest of the armed start is
+held in a register-file table.
 The control block (``glj_ctrl``) owns the APB registers, the control copy of
 the configuration, the channel states, the start sequence, the acquisition
 queue and handoff, the record FIFO and the interrupt. ``glj_top`` wires the
@@ -66,6 +68,44 @@ The head timing is listed in the following table.
 An arm whose index equals the index of the sample on the head clock is
 therefore refused by the next sample. The control block never arms a channel
 that is already armed. An assertion checks it.
+
+1.3 Arm table
+-------------
+
+An arm writes its start index, generation, run mode and next-sample flag into
+the arm table and sets the channel's armed flag. The table is a
+``glj_ram_1r1w`` that maps to one ``fakeregfile_32x46`` tile with
+``GLJ_MACROS``. Its row is read on the clock a sample is accepted, addressed
+by ``s_axis_sample_tuser``, and the start compare uses it on the head clock.
+The table is described below.
+
+.. list-table:: Arm table
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Rows
+     - ``NUM_CHANNELS``, addressed by channel
+   * - Fields
+     - ``index`` (32), ``gen`` (4), ``run`` (2), ``next_sample`` (1), 39 bits
+       in ``glj_arm_row_t``
+   * - Writer
+     - ``i_arm``, the whole row on every arm, including an arm that a stop
+       of the same clock cancels
+   * - Reader
+     - Accepted sample, read on the acceptance clock, used on the head clock
+   * - Forwarding
+     - Distance 1. An arm on the acceptance clock of a sample of its channel
+       is registered beside the table and replaces the row on the head clock.
+   * - Reset
+     - None. The armed flag is the reset flag, and a row is used only while
+       it is set.
+
+An arm on the head clock of a sample is not seen by that sample (section
+1.2), so one forwarding distance is enough. The start event fields are loaded
+only on a start or refusal, so a row never written since power-up cannot
+reach ``o_start_event``. ``s_axis_sample_tready`` stays high outside reset,
+and samples never wait for the table.
 
 2. Control block
 ================
@@ -430,7 +470,12 @@ written from the interface and run with assertions on.
        against a channel model. Arms at distances -2 to +3 from the next
        sample (before, on and after the head clock of the matching sample),
        at 2^31 - 1, 2^31 and 2^31 + 1 ahead and behind, refusals, stops with
-       an arm pending, reset in mid-traffic and ``tready``.
+       an arm pending, reset in mid-traffic and ``tready``. Then a channel
+       that sends on every clock is armed for its sixth sample on each clock
+       from three before its acceptance to two after, four times each. Every
+       such arm gives one event with the armed index, a start up to the
+       acceptance clock (the forwarded arm) and a refusal from the head clock
+       on.
    * - ``ctrl``, ``ctrl_32``
      - Reset value of every register, read-write and read-only access,
        partial strobes, unmapped and unaligned addresses, each invalid

@@ -21,11 +21,11 @@ the interface specification, section 4.1.
 -------------
 
 Each channel's context holds the I state, the Q state and the code index of
-the next chip. It is kept in a ``glj_ram_1r1w`` of 32 rows of 75 bits, which
-is mapped to flops. The context is read on the clock a sample enters, and the
-updated context is written back two clocks later. A sample of the same channel
-at distance 1 or 2 takes the context from the write-back register or the
-register behind it instead of the RAM.
+the next chip. It is kept in a ``glj_ram_1r1w`` of 32 rows of 75 bits. The
+context and the channel's code configuration (section 1.3) are read on the
+clock a sample enters, and the updated context is written back two clocks
+later. A sample of the same channel at distance 1 or 2 takes the context from
+the write-back register or the register behind it instead of the RAM.
 
 A start sample loads ``CFG_START_LFSR_I``, ``CFG_START_LFSR_Q`` and
 ``CFG_START_CHIP``. A chip sample of an active channel outputs the top state
@@ -36,8 +36,9 @@ nothing.
 
 States, seeds and polynomials are held shifted up by 25 - d bits. The chip
 bit is then always bit 24, and a step is a shift and a conditional XOR with
-no degree mask. The alignment shift is done from the configuration on the
-clock the sample enters, outside the recurrence.
+no degree mask. The alignment shift is applied to the configuration row on
+the clock after the read, beside the forwarding multiplexer and outside the
+recurrence.
 
 1.2 Ports
 ---------
@@ -93,39 +94,57 @@ by ``PNGEN_LATENCY`` clocks, which is defined in ``glj_pngen_pkg``.
      - 25
      - Code index of the current chip
 
-1.3 Configuration copy
-----------------------
+1.3 Configuration table
+-----------------------
 
-The unit keeps its own copy of the fields below, one flop array each, written
-from ``i_cfg_wr``. Bits above a field's width are ignored. Only the
-polynomials are reset to zero, because zero is a legal polynomial that
-software may leave unwritten. The other fields are always written before a
-start is accepted.
+The unit keeps its own copy of the code configuration in one table, a
+``glj_ram_1r1w`` of one row per channel that maps to five ``fakeregfile_32x46``
+tiles with ``GLJ_MACROS``. Every ``i_cfg_wr`` write of a field below is a
+masked write of that field alone, and bits above a field's width are
+ignored. The period and the degree are stored in the form the step uses. The
+fields are listed in the following table, in ``glj_pngen_cfg_t``.
 
-.. list-table:: Fields kept by glj_pngen
+.. list-table:: Configuration table of glj_pngen
    :header-rows: 1
 
-   * - Field
+   * - Row field
      - Bits
-     - Use
-   * - ``CFG_POLY_I``, ``CFG_POLY_Q``
+     - Written from
+     - Stored value
+   * - ``poly_i``, ``poly_q``
      - 25
+     - ``CFG_POLY_I``, ``CFG_POLY_Q``
      - Feedback polynomials
-   * - ``CFG_SEED_I``, ``CFG_SEED_Q``
+   * - ``seed_i``, ``seed_q``
      - 25
+     - ``CFG_SEED_I``, ``CFG_SEED_Q``
      - States of chip 0, loaded after chip P - 1
-   * - ``CFG_DEGREE``
-     - 5
-     - Alignment shift 25 - d
-   * - ``CFG_PERIOD``
+   * - ``start_i``, ``start_q``
      - 25
-     - Code period P
-   * - ``CFG_START_LFSR_I``, ``CFG_START_LFSR_Q``
-     - 25
+     - ``CFG_START_LFSR_I``, ``CFG_START_LFSR_Q``
      - States of the first chip c_1
-   * - ``CFG_START_CHIP``
+   * - ``start_chip``
      - 25
+     - ``CFG_START_CHIP``
      - Index of the first chip c_1
+   * - ``last_chip``
+     - 25
+     - ``CFG_PERIOD``
+     - P - 1, modulo 2^25
+   * - ``shift``
+     - 5
+     - ``CFG_DEGREE``
+     - Alignment shift 25 - d, modulo 32
+
+The row is 205 bits. The table has one writer, the configuration bus, and one
+reader, the sample on the clock it enters. A write is seen by a read on the
+next clock and not by a read on the same clock, which is what the flop copy
+it replaces did, so the table needs no forwarding. No field is reset. The
+start sequence of ``glj_ctrl`` writes every field of the channel before it
+arms a start, and a channel only writes its context and outputs chips after
+a start, so a row never written since power-up cannot reach an output. An
+assertion compares every row that a start or a chip uses with a reference
+copy written field by field.
 
 1.4 Pipeline
 ------------
@@ -139,9 +158,10 @@ the sample is at the input.
    * - Stage
      - Work
    * - 0
-     - Context read, configuration lookup and alignment, forwarding select
+     - Context and configuration read, forwarding select
    * - 1
-     - Forwarding multiplexer, chip bits, LFSR step or reload (the recurrence)
+     - Forwarding multiplexer, alignment shift, chip bits, LFSR step or
+       reload (the recurrence)
    * - 2
      - Write-back, outputs
 

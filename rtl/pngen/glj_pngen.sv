@@ -174,7 +174,8 @@ module glj_pngen
   logic           [LFSR_W-1:0] s1_start_i;
   logic           [LFSR_W-1:0] s1_start_q;
 
-  // Alignment, outside the recurrence
+  // States, seeds and polynomials are kept shifted up by MAX_DEGREE - d, so
+  // the chip bit is always the top bit and a step needs no degree mask.
   assign s1_cfg     = glj_pngen_cfg_t'(cfg_rd_data);
   assign s1_poly_i  = s1_cfg.poly_i << s1_cfg.shift;
   assign s1_poly_q  = s1_cfg.poly_q << s1_cfg.shift;
