@@ -286,8 +286,10 @@ following table, for each unit synthesized on its own at 2,604 ps.
      - 7,080
      - 1,112
 
-Most of the code bank is the configuration copy of 7,200 flops and its
-32-way read multiplexers.
+The ``glj_pngen`` row was measured with the configuration held as a flop copy
+of 7,200 flops with 32-way read multiplexers, which made up most of the code
+bank. That copy is now the configuration table of section 1.3, and the unit
+has not been synthesized alone since.
 
 4. Verification
 ===============
