@@ -142,10 +142,14 @@ module glj_agc
   // The epoch bit toggles on every run start, so a request made by the last
   // block of an earlier run is ignored.
   logic         [NUM_CHANNELS-1:0] realign_pending_r;
-  logic         [GAIN_INDEX_W-1:0] realign_index_r       [NUM_CHANNELS];
   logic         [NUM_CHANNELS-1:0] epoch_r;
 
+  logic         [GAIN_INDEX_W-1:0] realign_ram_index;
+  logic                            realign_forward_r;
+  logic         [GAIN_INDEX_W-1:0] realign_forward_index_r;
+
   sample_info_t                    decide_info;
+  logic         [GAIN_INDEX_W-1:0] decide_realign_index;
   logic         [GAIN_INDEX_W-1:0] decide_distance;
   logic                            decide_due;
   logic                            decide_pending;
@@ -161,8 +165,37 @@ module glj_agc
   logic         [      ADDR_W-1:0] realign_request_addr;
   logic         [GAIN_INDEX_W-1:0] realign_request_index;
 
+  // Apply index table, read at the head for the realignment test
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(GAIN_INDEX_W)
+  ) u_realign_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (realign_request),
+      .i_wr_addr(realign_request_addr),
+      .i_wr_data(realign_request_index),
+      .i_wr_mask('1),
+      .i_rd_en  (in_enabled),
+      .i_rd_addr(in_addr),
+      .o_rd_data(realign_ram_index)
+  );
+
+  // A request written on the clock of the read is not in the RAM's answer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      realign_forward_r <= 1'b0;
+    end else begin
+      realign_forward_r <= realign_request && (realign_request_addr == in_addr);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    realign_forward_index_r <= realign_request_index;
+  end
+
   assign decide_info = square_info_r[MULT_LATENCY-2];
-  assign decide_distance = decide_info.index - realign_index_r[decide_info.addr];
+  assign decide_realign_index = realign_forward_r ? realign_forward_index_r : realign_ram_index;
+  assign decide_distance = decide_info.index - decide_realign_index;
   assign decide_due = !decide_distance[GAIN_INDEX_W-1];
   assign decide_pending = decide_info.enabled && !decide_info.first &&
       realign_pending_r[decide_info.addr];
@@ -186,12 +219,6 @@ module glj_agc
       end else if (decide_realign) begin
         realign_pending_r[decide_info.addr] <= 1'b0;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (realign_request) begin
-      realign_index_r[realign_request_addr] <= realign_request_index;
     end
   end
 
@@ -485,20 +512,29 @@ module glj_agc
   // Loop update
   // ==========================================================================
 
-  // The loop state is written only here. Block ends of one channel are at
-  // least 128 samples apart, so the read below never sees a write in flight.
-  logic signed  [           GAIN_W-1:0] gain_r         [NUM_CHANNELS];
-  logic signed  [INTEGRATOR_FULL_W-1:0] integrator_r   [NUM_CHANNELS];
+  // The loop state table is written only by the apply stage below. Block
+  // ends of one channel are at least 128 samples apart, so a read never meets
+  // a write of its row in flight and the table needs no forwarding.
+  logic                                        loop_read;
+  logic                [           ADDR_W-1:0] loop_read_addr;
+  glj_agc_loop_state_t                         loop_state;
+  logic                                        loop_write;
+  logic                                        loop_write_integrator;
+  glj_agc_loop_state_t                         loop_write_state;
+  glj_agc_loop_state_t                         loop_write_mask;
 
-  block_event_t                         loop_tag;
-  logic signed  [           GAIN_W-1:0] gain_old;
-  logic signed  [INTEGRATOR_FULL_W-1:0] integrator_old;
-  logic signed  [  INTEGRATOR_FULL_W:0] integrator_sum;
-  logic signed  [INTEGRATOR_FULL_W-1:0] integrator_nxt;
+  block_event_t                                loop_tag;
+  logic signed         [           GAIN_W-1:0] gain_old;
+  logic signed         [INTEGRATOR_FULL_W-1:0] integrator_old;
+  logic signed         [  INTEGRATOR_FULL_W:0] integrator_sum;
+  logic signed         [INTEGRATOR_FULL_W-1:0] integrator_nxt;
+
+  assign loop_read      = loop_valid_r[MULT_LATENCY-2] && !loop_tag_r[MULT_LATENCY-2].clear;
+  assign loop_read_addr = loop_tag_r[MULT_LATENCY-2].addr;
 
   assign loop_tag       = loop_tag_r[MULT_LATENCY-1];
-  assign gain_old       = gain_r[loop_tag.addr];
-  assign integrator_old = integrator_r[loop_tag.addr];
+  assign gain_old       = loop_state.gain;
+  assign integrator_old = loop_state.integrator;
 
   always_comb begin
     integrator_sum = (INTEGRATOR_FULL_W + 1)'(integrator_old) +
@@ -557,28 +593,40 @@ module glj_agc
     end
   end
 
+  // Loop state write, integrator kept by attack and step blocks
+  assign loop_write = apply_valid_r;
+  assign loop_write_integrator = apply_tag_r.clear || (!apply_tag_r.attack && !apply_is_step_r);
+
+  always_comb begin
+    loop_write_state = '{integrator: apply_integrator_r, gain: gain_nxt};
+    if (apply_tag_r.clear) begin
+      loop_write_state = '0;
+    end
+  end
+
+  assign loop_write_mask = '{integrator: {INTEGRATOR_FULL_W{loop_write_integrator}}, gain: '1};
+
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH($bits(glj_agc_loop_state_t))
+  ) u_loop_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (loop_write),
+      .i_wr_addr(apply_tag_r.addr),
+      .i_wr_data(loop_write_state),
+      .i_wr_mask(loop_write_mask),
+      .i_rd_en  (loop_read),
+      .i_rd_addr(loop_read_addr),
+      .o_rd_data(loop_state)
+  );
+
   logic sat_event_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        gain_r[ch]       <= '0;
-        integrator_r[ch] <= '0;
-      end
       sat_event_r <= 1'b0;
     end else begin
       sat_event_r <= apply_valid_r && !apply_tag_r.clear && apply_tag_r.attack;
-      if (apply_valid_r) begin
-        if (apply_tag_r.clear) begin
-          gain_r[apply_tag_r.addr]       <= '0;
-          integrator_r[apply_tag_r.addr] <= '0;
-        end else begin
-          gain_r[apply_tag_r.addr] <= gain_nxt;
-          if (!apply_tag_r.attack && !apply_is_step_r) begin
-            integrator_r[apply_tag_r.addr] <= apply_integrator_r;
-          end
-        end
-      end
     end
   end
 
@@ -683,11 +731,36 @@ module glj_agc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (update_info_r.enabled && update_info_r.first) |-> !block_end);
 
-  // A block end never follows another of its channel within the loop stages
-  a_loop_state_not_in_flight :
+  // A loop state read never meets a write of its row in flight
+  a_loop_read_not_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (loop_valid_r[MULT_LATENCY-1] && !loop_tag.clear && apply_valid_r) |->
-      (apply_tag_r.addr != loop_tag.addr));
+      loop_read |->
+      !(loop_valid_r[MULT_LATENCY-1] && (loop_tag.addr == loop_read_addr)) &&
+      !(loop_write && (apply_tag_r.addr == loop_read_addr)));
+
+  a_loop_clear_writes_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (apply_valid_r && apply_tag_r.clear) |->
+      (loop_write && (loop_write_state == '0) && (loop_write_mask == '1)));
+
+  // A realignment request meets a read of its row issued on the same clock
+  a_realign_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (realign_request && in_enabled && (realign_request_addr == in_addr)) |=>
+      (realign_forward_r && (decide_realign_index == $past(
+      realign_request_index
+  ))));
+
+  c_realign_forward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      realign_request && in_enabled && (realign_request_addr == in_addr));
+
+  c_context_near :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) update_info_r.enabled && update_near_r);
+
+  c_context_far :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_info_r.enabled && update_far_r && !update_near_r);
 `endif
 
 endmodule

@@ -63,6 +63,11 @@ package glj_agc_pkg;
   localparam int INTEGRATOR_FULL_W = INTEGRATOR_W + KI_SHIFT;
   localparam int GAIN_SUM_W = LOOP_PRODUCT_W - KP_SHIFT + 2;
 
+  typedef struct packed {
+    logic signed [INTEGRATOR_FULL_W-1:0] integrator;
+    logic signed [GAIN_W-1:0]            gain;
+  } glj_agc_loop_state_t;
+
   // Errors above 2 dB take a full correction and realign the blocks
   localparam int STEP_LIMIT = 128;
 

@@ -39,7 +39,7 @@ module glj_agc_words
   // ==========================================================================
 
   logic       [NUM_CHANNELS-1:0] pending_r;
-  gain_word_t                    pending_word_r[NUM_CHANNELS];
+  gain_word_t                    new_word;
 
   logic                          load;
   logic       [      ADDR_W-1:0] select_ch_r;
@@ -57,11 +57,7 @@ module glj_agc_words
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_word_valid) begin
-      pending_word_r[i_ch] <= '{apply_index: i_apply_index, gain: i_gain};
-    end
-  end
+  assign new_word = '{apply_index: i_apply_index, gain: i_gain};
 
   // ==========================================================================
   // Round robin
@@ -112,6 +108,48 @@ module glj_agc_words
   end
 
   // ==========================================================================
+  // Pending word table
+  // ==========================================================================
+
+  // The selected channel's word is read on the clock of the choice and again
+  // on every clock it waits, so the load sees every word written up to the
+  // clock before it. A word written on the clock of a read is forwarded.
+  logic                    word_read;
+  logic       [ADDR_W-1:0] word_read_ch;
+  gain_word_t              ram_word;
+  logic                    word_forward_r;
+  gain_word_t              forward_word_r;
+
+  assign word_read    = select_valid_r || choice[ADDR_W];
+  assign word_read_ch = select_valid_r ? select_ch_r : choice[ADDR_W-1:0];
+
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH($bits(gain_word_t))
+  ) u_word_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_word_valid),
+      .i_wr_addr(i_ch),
+      .i_wr_data(new_word),
+      .i_wr_mask('1),
+      .i_rd_en  (word_read),
+      .i_rd_addr(word_read_ch),
+      .o_rd_data(ram_word)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_forward_r <= 1'b0;
+    end else begin
+      word_forward_r <= word_read && i_word_valid && (i_ch == word_read_ch);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    forward_word_r <= new_word;
+  end
+
+  // ==========================================================================
   // Presentation and re-stamp
   // ==========================================================================
 
@@ -126,7 +164,7 @@ module glj_agc_words
   logic                          late;
 
   assign load = select_valid_r && (!out_valid_r || m_axis_gain_tready);
-  assign load_word = pending_word_r[select_ch_r];
+  assign load_word = word_forward_r ? forward_word_r : ram_word;
   assign next_index = GAIN_INDEX_W'(i_index[select_ch_r]);
   assign index_ahead = next_index - load_word.apply_index;
   assign late = !index_ahead[GAIN_INDEX_W-1];
@@ -209,6 +247,28 @@ module glj_agc_words
   a_selected_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       select_valid_r |-> pending_r[select_ch_r]);
+
+  a_load_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> ($past(
+      word_read
+  ) && ($past(
+      word_read_ch
+  ) == select_ch_r)));
+
+  a_word_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (word_read && i_word_valid && (i_ch == word_read_ch)) |=>
+      (word_forward_r && (load_word == $past(
+      new_word
+  ))));
+
+  c_word_forward_on_choice :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      !select_valid_r && word_read && i_word_valid && (i_ch == word_read_ch));
+
+  c_word_forward_while_waiting :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      select_valid_r && !load && i_word_valid && (i_ch == select_ch_r));
 
   a_tvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
