@@ -893,6 +893,23 @@ module tb_agc;
   localparam int PLAN_OFFSETS = 4;
   localparam int PLAN_OFFSET[PLAN_OFFSETS] = '{EVENT_LATENCY, 254, 255, 256};
 
+  // During a stall, a block end of a channel whose last word still waits
+  // behind another channel's raises TREADY one clock before the new word
+  // arrives. The other word is loaded, and the channel is chosen on the
+  // clock on which its new word is written.
+  localparam int CHOICE_PLAN_OFFSET = EVENT_LATENCY - 1;
+
+  function automatic bit word_waiting(int ch);
+    return last_delivered[ch] + 1 < words[ch].size();
+  endfunction
+
+  function automatic bit other_word_waiting(int ch);
+    for (int other = 0; other < NUM_CHANNELS; other++) begin
+      if ((other != ch) && word_waiting(other)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   bit              plan_active;
   longint unsigned plan_cycle;
 
@@ -901,6 +918,7 @@ module tb_agc;
     glj_sample_t sample;
     int ch;
     bit ready;
+    bit plan_candidate;
 
     in = '0;
     if (traffic && ($urandom_range(99) >= trial.idle_percent)) begin
@@ -915,10 +933,12 @@ module tb_agc;
           (model_count[ch] == (1 << block_log2_used()) - 1)) begin
         sample = nudge(ch, sample);
       end
-      if ((mode == MODE_SAME_CHANNEL) && !plan_active && enable[ch] && model_running[ch] &&
-          (model_count[ch] == (1 << block_log2_used()) - 1) && ($urandom_range(
-              1
-          ) == 0)) begin
+      plan_candidate = (mode == MODE_SAME_CHANNEL) && !plan_active && enable[ch] &&
+          model_running[ch] && (model_count[ch] == (1 << block_log2_used()) - 1);
+      if (plan_candidate && (stall_left != 0) && word_waiting(ch) && other_word_waiting(ch)) begin
+        plan_active = 1'b1;
+        plan_cycle  = cycle + longint'(CHOICE_PLAN_OFFSET);
+      end else if (plan_candidate && ($urandom_range(1) == 0)) begin
         plan_active = 1'b1;
         plan_cycle  = cycle + longint'(PLAN_OFFSET[$urandom_range(PLAN_OFFSETS-1)]);
       end
