@@ -52,12 +52,16 @@ Each channel has an epoch bit that toggles on every run start and travels
 with the block end. A request whose epoch no longer matches comes from a
 run that has ended and is ignored, and a run start clears the flag.
 
+The flag and the epoch are reset flops, and A is kept in the apply index
+table (section 1.8). The table is read for every enabled sample at stage 0.
+A request written on the clock of that read is not in the RAM's answer, so
+its index is taken from a register at stage 1.
+
 1.3 Power context
 -----------------
 
 The context of a channel is held in a ``glj_ram_1r1w`` of one 65-bit row per
-channel, listed in the following table. It stays in flops with
-``GLJ_MACROS`` (2,080 bits).
+channel, listed in the following table.
 
 .. list-table:: Channel context
    :header-rows: 1
@@ -135,7 +139,7 @@ The shift >>> is arithmetic (rounding towards minus infinity). J is held
 with 16 fraction bits, so a small AGC_KI still moves the gain over several
 blocks, and it is saturated to 34 bits (18 integer bits) so that a loop held
 at a gain limit cannot wrap it. The new g is saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]
-and is reported on ``o_gain``. Attack and step blocks realign the blocks of
+and is reported on ``o_gain_wr``. Attack and step blocks realign the blocks of
 their channel (section 1.2).
 
 A clipped block reads below its true level, by about 0.6 dB at 7 % of the
@@ -147,34 +151,43 @@ with the block to the loop. The step correction removes a large error in one
 word, and the realignment keeps the next block free of samples at the old
 gain, which would dominate its mean power.
 
-The loop state (g, J) is a flop table written only by the last stage of the
-block-end pipeline. Block ends of one channel are at least 128 samples apart,
-so the read of the state two clocks earlier never misses a write, and
-same-channel samples in flight cannot write back stale state. The clear of a
-run start travels the same pipeline, so it never overtakes a block end of the
-run before it. ``o_sat_event`` pulses for one clock on every fast-attack
-block.
+The loop state (g, J) is a table written only by the last stage of the
+block-end pipeline, so same-channel samples in flight cannot write back
+stale state. It is read at stage 11 for use at stage 12. Block ends of one
+channel are at least 128 samples apart, so the read never misses a write and
+needs no forwarding. The write mask keeps J on attack and step blocks. The
+clear of a run start writes g and J as zero and travels the same pipeline,
+so it never overtakes a block end of the run before it and always precedes
+the first block end of its own run. ``o_sat_event`` pulses for one clock on
+every fast-attack block.
+
+Every block end and every clear is also sent to ``glj_ctrl`` on
+``o_gain_wr`` one clock after the write, with g forced to zero on a clear.
 
 1.6 Gain words
 --------------
 
 Every block end forms the word (g, A) with A = (n + 256) mod 2^16, n being
 the index of the block's last sample. Each channel has one pending word in
-flops. A new word replaces a pending word that has not been presented and
-counts it in ``o_replaced_count``. A word arriving on the clock on which its
-channel's pending word is loaded for presentation becomes the next pending
-word and is not counted.
+the word table of ``glj_agc_words`` and a pending flag in a reset flop. A new
+word replaces a pending word that has not been presented and counts it in
+``o_replaced_count``. A word arriving on the clock on which its channel's
+pending word is loaded for presentation becomes the next pending word and is
+not counted.
 
 The arbiter chooses the first pending channel after the one served last. The
 choice is registered, and the chosen channel's pending word is loaded into
 the output register on a later clock on which the output is empty or
-accepted. On that load the word is late when (i_index[ch] - A) mod 2^16 is
-below 2^15, with ``i_index`` the channel's next sample index. A late word is
-re-stamped to A = i_index[ch] + 256, counted in ``o_late_count``, and
-``o_late_event`` pulses on the clock on which the word is first presented.
-The output register is held until TREADY, so TDATA and TUSER never change
-while TVALID is high. TVALID is masked by the reset, so no word is offered on
-any clock of a reset.
+accepted. The chosen channel's row is read on the clock of the choice and
+again on every clock on which the load waits, and a word written on the clock
+of such a read is taken from a register instead. On that load the word is
+late when (i_index[ch] - A) mod 2^16 is below 2^15, with ``i_index`` the
+channel's next sample index. A late word is re-stamped to
+A = i_index[ch] + 256, counted in ``o_late_count``, and ``o_late_event``
+pulses on the clock on which the word is first presented. The output
+register is held until TREADY, so TDATA and TUSER never change while TVALID
+is high. TVALID is masked by the reset, so no word is offered on any clock of
+a reset.
 
 The word counters saturate at 65,535 and are cleared when the channel's AGC
 starts. A pending word of an earlier run is still sent after a restart.
@@ -194,9 +207,10 @@ a block's last sample is at ``i_head``.
    * - Clock
      - Work
    * - 0
-     - Enable decision, square operands, full-scale components
+     - Enable decision, square operands, full-scale components, apply index
+       read
    * - 1
-     - Square products, realignment test
+     - Square products, apply index forwarding, realignment test
    * - 2
      - I^2 + Q^2, context read, forwarding selects
    * - 3
@@ -210,19 +224,97 @@ a block's last sample is at ``i_head``.
    * - 10
      - Error, KP and KI operands
    * - 11
-     - KP and KI products, step test, attack change
+     - KP and KI products, step test, attack change, loop state read
    * - 12
-     - Loop state read, integrator, proportional, attack and step sums
+     - Integrator, proportional, attack and step sums
    * - 13
-     - Gain sum and saturation, loop state write, word to the pending slot
+     - Gain sum and saturation, loop state, apply index and word table writes
    * - 14
-     - Word pending, ``o_gain`` updated, ``o_sat_event``
+     - Word pending, ``o_gain_wr`` written, ``o_sat_event``
    * - 15
      - Earliest load into the output register
    * - 16
      - Earliest TVALID of the word
 
-1.8 Log-of-mean bias
+1.8 Tables
+----------
+
+Every per-channel table is a ``glj_ram_1r1w`` with one writer, listed in the
+following table. Stages are those of section 1.7. With ``GLJ_MACROS`` each
+table takes ``fakeregfile_32x46`` tiles, six in all.
+
+.. list-table:: Per-channel tables
+   :header-rows: 1
+
+   * - Table
+     - Fields (bits)
+     - Writer
+     - Read issued, used
+     - Forwarding
+     - Tiles
+   * - Sample context, ``u_context_ram``
+     - ``sum`` (43), ``count`` (10), ``sat`` (12)
+     - Context update, stage 4
+     - Stage 2, stage 3
+     - Distances 1 and 2, from the write-back and retire registers
+     - 2
+   * - Apply index, ``u_realign_ram``
+     - A (16)
+     - Apply stage 13, attack and step blocks of the current epoch
+     - Stage 0, stage 1
+     - Distance 0 (write on the clock of the read), from a register
+     - 1
+   * - Loop state, ``u_loop_ram``
+     - J (34), g (16)
+     - Apply stage 13, J masked on attack and step blocks
+     - Stage 11, stage 12
+     - None
+     - 2
+   * - Gain word, ``u_word_ram`` in ``glj_agc_words``
+     - A (16), g (16)
+     - Apply stage 13, every block end
+     - Choice and every clock the load waits, the load
+     - Distance 0, from a register
+     - 1
+
+Each forwarding case is exercised by same-channel samples on consecutive
+clocks in ``agc_same_channel``, ``agc_random`` and ``agc_word_forward`` and
+has a cover property (``c_context_near``, ``c_context_far``,
+``c_realign_forward``, ``c_word_forward_on_choice``,
+``c_word_forward_while_waiting``). Assertions check that the forwarded value
+is used and that a loop state read never meets a write of its row in the
+last two stages.
+
+The table contents are unknown after reset. Every row is written before
+it can be read, so no unknown value reaches a word or ``o_gain_wr``. The
+first sample of a run forces an empty context and its clear writes the loop
+state. The apply index is read only while the realignment flag is set, and a
+word only while its channel is pending. The state that must be known after
+reset stays in reset flops, listed in the following table.
+
+.. list-table:: Reset flops per channel
+   :header-rows: 1
+
+   * - Flop
+     - Bits
+     - Meaning
+   * - ``running_r``
+     - 1
+     - The AGC of the channel runs
+   * - ``realign_pending_r``
+     - 1
+     - Apply index row written in this run and not yet reached
+   * - ``epoch_r``
+     - 1
+     - Toggles on every run start
+   * - ``pending_r``
+     - 1
+     - Word row holds a word that has not been loaded
+   * - ``late_count_r``, ``replaced_count_r``
+     - 16 each
+     - Word counters read by software
+
+1.9 Log-of-mean bias
 --------------------
 
 The level is the logarithm of a mean, so on noise-like input its expectation
@@ -260,8 +352,8 @@ each block length is listed in the following table.
 A pilot well above the noise lowers the bias further, because its power does
 not fluctuate.
 
-1.9 Loop settling
------------------
+1.10 Loop settling
+------------------
 
 A word applies 256 samples after its block ends, so without realignment the
 block after a gain change would be measured partly at the old gain. At 512
@@ -308,7 +400,7 @@ The settling on noise-like input through ``glj_top`` is measured by the
 3,840 samples of the 500 us target, and the level of a block spreads by
 about 0.19 dB, so the last of them can land just outside 0.25 dB.
 
-1.10 Implementation
+1.11 Implementation
 -------------------
 
 Synthesized on its own at the slow corner, ``glj_agc`` is 47,500 cells after
@@ -358,10 +450,10 @@ The ports are listed in the following table.
      - out
      - 5
      - Channel
-   * - ``o_gain``
+   * - ``o_gain_wr``
      - out
-     - 16 x ``NUM_CHANNELS``
-     - Current g of each channel
+     - ``glj_gain_wr_t``
+     - New g of a channel, one write per block end, zero on a clear
    * - ``o_late_count``, ``o_replaced_count``
      - out
      - 16 x ``NUM_CHANNELS``
@@ -401,15 +493,22 @@ testbench before it is sent, so one rounded level is expected.
      - Random channel mix, levels, block lengths (out-of-range values too),
        gains, limits, saturation, enable toggles, backpressure and reset in
        mid-traffic. Words, attack, step and loop updates, realignment,
-       round-robin order, late re-stamps, events, counters, ``o_gain`` and
+       round-robin order, late re-stamps, events, counters, ``o_gain_wr`` and
        ``o_gain_taken``
    * - ``agc_backpressure``
      - Random and long (up to 12,000 clocks) TREADY low, with replaced and
        late counts against the model and the AXI stability assertion
    * - ``agc_loop``
      - Closed loop through the channelizer rule with 30 dB steps up and down
-       at the recommended gains, settling of section 1.9
+       at the recommended gains, settling of section 1.10
    * - ``agc_same_channel``
      - Long runs of one channel through 40 to 80 block ends each, with TREADY
        raised exactly when a new word arrives or when the index reaches the
        word's apply index
+   * - ``agc_word_forward``
+     - ``agc_same_channel`` with 12 trials on seed 2, in whose stalls a
+       channel with a waiting word is chosen on the clock of its next word
+   * - ``agc_random_macros``, ``agc_same_channel_macros``
+     - ``agc_random`` and ``agc_same_channel`` with ``GLJ_MACROS``, the tables
+       in the register file models, whose read data is unknown on a clock
+       without a read
