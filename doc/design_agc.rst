@@ -403,12 +403,13 @@ about 0.19 dB, so the last of them can land just outside 0.25 dB.
 1.11 Implementation
 -------------------
 
-Synthesized on its own at the slow corner, ``glj_agc`` is 47,500 cells after
-floorplan with a worst setup slack of 1,063 ps at 2,604 ps. The pending words
-and counters account for 14,300 cells and the context RAM, which is in flops,
-for 11,600. These figures were taken before the realignment flags, the step
-test and the clip term were added (about 750 flops and four adders), and
-have not been repeated.
+Synthesized on its own at the slow corner with every table in flops,
+``glj_agc`` was 47,500 cells after floorplan with a worst setup slack of
+1,063 ps at 2,604 ps. The pending words and counters accounted for 14,300
+cells and the context RAM for 11,600. These figures were taken before the
+realignment flags, the step test and the clip term were added (about 750
+flops and four adders) and before the tables of section 1.8 moved to
+register file tiles, and have not been repeated.
 
 2. Ports
 ========
