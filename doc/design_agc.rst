@@ -288,8 +288,8 @@ last two stages.
 The table contents are unknown after reset. Every row is written before
 it can be read, so no unknown value reaches a word or ``o_gain_wr``. The
 first sample of a run forces an empty context and its clear writes the loop
-state. The apply index is read only while the realignment flag is set, and a
-word only while its channel is pending. The state that must be known after
+state. The apply index is used only while the realignment flag is set, and a
+word is read only for a channel that is pending. The state that must be known after
 reset stays in reset flops, listed in the following table.
 
 .. list-table:: Reset flops per channel
