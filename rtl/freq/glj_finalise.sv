@@ -18,6 +18,7 @@ module glj_finalise
     input  logic                               i_snapshot_valid,
     input  glj_freq_snapshot_t                 i_snapshot,
     output logic                               o_snapshot_full,
+    output logic                               o_correction_read,
     output logic                  [  CH_W-1:0] o_correction_ch,
     input  logic                  [FREQ_W-1:0] i_correction,
     input  logic                  [FREQ_W-1:0] i_correction_prev,
@@ -61,22 +62,6 @@ module glj_finalise
   localparam int PERIOD16_W = CHIP_W + PHASE_FRAC_W;
 
   // ==========================================================================
-  // Configuration copies
-  // ==========================================================================
-
-  logic [CHIP_W-1:0] period_cfg_r[NUM_CHANNELS];
-  logic [FREQ_W-1:0] nco_cfg_r   [NUM_CHANNELS];
-
-  always_ff @(posedge i_clk) begin
-    if (i_cfg_wr.valid && (i_cfg_wr.field == CFG_PERIOD)) begin
-      period_cfg_r[CH_ADDR_W'(i_cfg_wr.ch)] <= CHIP_W'(i_cfg_wr.data);
-    end
-    if (i_cfg_wr.valid && (i_cfg_wr.field == CFG_NCO_FREQ)) begin
-      nco_cfg_r[CH_ADDR_W'(i_cfg_wr.ch)] <= i_cfg_wr.data;
-    end
-  end
-
-  // ==========================================================================
   // Snapshot queue
   // ==========================================================================
 
@@ -104,6 +89,83 @@ module glj_finalise
 
   assign queue_head = glj_freq_snapshot_t'(queue_head_bits);
   assign queue_pop  = (state_r == FIN_IDLE) && !queue_empty;
+
+  // ==========================================================================
+  // Configuration table
+  // ==========================================================================
+
+  localparam int CFG_W = $bits(glj_freq_fin_cfg_t);
+
+  logic                              cfg_write;
+  glj_freq_fin_cfg_t                 cfg_write_data;
+  glj_freq_fin_cfg_t                 cfg_write_mask;
+  logic              [    CFG_W-1:0] cfg_read_bits;
+  glj_freq_fin_cfg_t                 cfg_read;
+  logic                              cfg_write_period;
+  logic                              cfg_write_nco;
+  logic              [CH_ADDR_W-1:0] cfg_write_addr;
+
+  assign cfg_write_addr = CH_ADDR_W'(i_cfg_wr.ch);
+  assign cfg_write_period = i_cfg_wr.valid && (i_cfg_wr.field == CFG_PERIOD) &&
+      (32'(cfg_write_addr) < NUM_CHANNELS);
+  assign cfg_write_nco = i_cfg_wr.valid && (i_cfg_wr.field == CFG_NCO_FREQ) &&
+      (32'(cfg_write_addr) < NUM_CHANNELS);
+  assign cfg_write = cfg_write_period || cfg_write_nco;
+
+  assign cfg_write_data.period = CHIP_W'(i_cfg_wr.data);
+  assign cfg_write_data.nco_freq = i_cfg_wr.data;
+  assign cfg_write_mask.period = {CHIP_W{cfg_write_period}};
+  assign cfg_write_mask.nco_freq = {FREQ_W{cfg_write_nco}};
+
+  // Read on the pop, used on FIN_LOAD
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(CFG_W)
+  ) u_cfg_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (cfg_write),
+      .i_wr_addr(cfg_write_addr),
+      .i_wr_data(cfg_write_data),
+      .i_wr_mask(cfg_write_mask),
+      .i_rd_en  (queue_pop),
+      .i_rd_addr(CH_ADDR_W'(queue_head.ch)),
+      .o_rd_data(cfg_read_bits)
+  );
+
+  // A field written on the clock of the read is missing from the row, so
+  // the write is kept and replaces that field on FIN_LOAD.
+  logic              period_hit_r;
+  logic              nco_hit_r;
+  glj_freq_fin_cfg_t cfg_forward_r;
+  logic              cfg_same_row;
+
+  assign cfg_same_row = (cfg_write_addr == CH_ADDR_W'(queue_head.ch));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      period_hit_r <= 1'b0;
+      nco_hit_r    <= 1'b0;
+    end else if (queue_pop) begin
+      period_hit_r <= cfg_write_period && cfg_same_row;
+      nco_hit_r    <= cfg_write_nco && cfg_same_row;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      cfg_forward_r <= cfg_write_data;
+    end
+  end
+
+  always_comb begin
+    cfg_read = glj_freq_fin_cfg_t'(cfg_read_bits);
+    if (period_hit_r) begin
+      cfg_read.period = cfg_forward_r.period;
+    end
+    if (nco_hit_r) begin
+      cfg_read.nco_freq = cfg_forward_r.nco_freq;
+    end
+  end
 
   // ==========================================================================
   // Working registers
@@ -147,6 +209,10 @@ module glj_finalise
   assign snapshot_live = (snapshot_r.gen == i_gen[CH_ADDR_W'(snapshot_r.ch)]);
   assign head_live = (queue_head.gen == i_gen[CH_ADDR_W'(queue_head.ch)]);
   assign o_correction_ch = snapshot_r.ch;
+
+  // The correction row is read on every clock of FIN_WRAP and used on
+  // FIN_PHASE, which always follows it
+  assign o_correction_read = (state_r == FIN_WRAP);
 
   // ==========================================================================
   // Shared arithmetic
@@ -374,8 +440,8 @@ module glj_finalise
         snapshot_r <= queue_head;
       end
       FIN_LOAD: begin
-        period_r <= period_cfg_r[CH_ADDR_W'(snapshot_r.ch)];
-        nco_r <= nco_cfg_r[CH_ADDR_W'(snapshot_r.ch)];
+        period_r <= cfg_read.period;
+        nco_r <= cfg_read.nco_freq;
         mantissa_r <= table_mantissa;
         slope_shift_r <= table_exponent - RECIP_EXP_W'(FREQ_FINE_SHIFT + 1);
         cross_negative_r <= snapshot_r.sum_cross[RHO_SUM_W-1];
@@ -540,7 +606,18 @@ module glj_finalise
 
   a_period_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == FIN_LOAD) |-> (period_cfg_r[CH_ADDR_W'(snapshot_r.ch)] > CHIP_W'(1)));
+      (state_r == FIN_LOAD) |-> (cfg_read.period > CHIP_W'(1)));
+
+  a_correction_read_before_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == FIN_PHASE) |-> $past(
+      o_correction_read
+  ));
+
+  c_period_forwarded :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == FIN_LOAD) && period_hit_r);
+
+  c_nco_forwarded :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == FIN_LOAD) && nco_hit_r);
 
   a_code_phase_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

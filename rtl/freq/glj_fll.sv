@@ -18,6 +18,7 @@ module glj_fll
     input  logic                               i_interval_valid,
     output logic                               o_interval_ready,
     input  glj_freq_fll_request_t              i_interval_request,
+    input  logic                               i_read_en,
     input  logic                  [  CH_W-1:0] i_read_ch,
     output logic                  [FREQ_W-1:0] o_correction,
     output logic                  [FREQ_W-1:0] o_correction_prev,
@@ -44,17 +45,6 @@ module glj_fll
     end
     return FREQ_W'(value);
   endfunction
-
-  // ==========================================================================
-  // Per-channel state
-  // ==========================================================================
-
-  logic [FREQ_W-1:0] correction_r     [NUM_CHANNELS];
-  logic [FREQ_W-1:0] correction_prev_r[NUM_CHANNELS];
-  logic [FREQ_W-1:0] drift_r          [NUM_CHANNELS];
-
-  assign o_correction      = correction_r[CH_ADDR_W'(i_read_ch)];
-  assign o_correction_prev = correction_prev_r[CH_ADDR_W'(i_read_ch)];
 
   // ==========================================================================
   // Request choice
@@ -128,6 +118,39 @@ module glj_fll
   );
 
   // ==========================================================================
+  // Filter state table
+  // ==========================================================================
+
+  localparam int STATE_W = $bits(glj_freq_fll_state_t);
+  localparam int FORCE_W = $bits(glj_freq_fll_force_t);
+
+  logic                                state_write;
+  logic                [CH_ADDR_W-1:0] state_write_addr;
+  glj_freq_fll_state_t                 state_write_data;
+  logic                [  STATE_W-1:0] state_read_bits;
+  glj_freq_fll_state_t                 state_read_r;
+
+  // The read goes out on stage 0 and is registered on stage 1, so the adders
+  // of stage 2 start from a flop rather than from the macro output.
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(STATE_W)
+  ) u_state_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (state_write),
+      .i_wr_addr(state_write_addr),
+      .i_wr_data(state_write_data),
+      .i_wr_mask('1),
+      .i_rd_en  (valid_r[0]),
+      .i_rd_addr(CH_ADDR_W'(request_r[0].ch)),
+      .o_rd_data(state_read_bits)
+  );
+
+  always_ff @(posedge i_clk) begin
+    state_read_r <= glj_freq_fll_state_t'(state_read_bits);
+  end
+
+  // ==========================================================================
   // Drift and correction update
   // ==========================================================================
 
@@ -137,32 +160,78 @@ module glj_fll
   logic signed [    FREQ_W-1:0] drift_new_r;
   logic signed [    FREQ_W-1:0] drift_new_hold_r;
   logic signed [    FREQ_W-1:0] correction_old_r;
+  logic signed [    FREQ_W-1:0] correction_old_hold_r;
   logic signed [SUM_W_WIDE-1:0] correction_partial_r;
   logic        [    FREQ_W-1:0] correction_new;
 
   assign ki_term   = KI_TERM_W'($signed(ki_prod) >>> FLL_KI_SHIFT);
-  assign drift_old = request_r[2].clear ? '0 : drift_r[CH_ADDR_W'(request_r[2].ch)];
+  assign drift_old = request_r[2].clear ? '0 : state_read_r.drift;
 
   always_ff @(posedge i_clk) begin
-    drift_new_r <= saturate(SUM_W_WIDE'(drift_old) + SUM_W_WIDE'(ki_term));
-    kp_term_r <= KP_TERM_W'($signed(kp_prod) >>> FLL_KP_SHIFT);
-    correction_old_r <= request_r[2].clear ? '0 : correction_r[CH_ADDR_W'(request_r[2].ch)];
+    drift_new_r      <= saturate(SUM_W_WIDE'(drift_old) + SUM_W_WIDE'(ki_term));
+    kp_term_r        <= KP_TERM_W'($signed(kp_prod) >>> FLL_KP_SHIFT);
+    correction_old_r <= request_r[2].clear ? '0 : state_read_r.correction;
   end
 
   always_ff @(posedge i_clk) begin
-    correction_partial_r <= SUM_W_WIDE'(correction_old_r) + SUM_W_WIDE'(kp_term_r);
-    drift_new_hold_r <= drift_new_r;
+    correction_partial_r  <= SUM_W_WIDE'(correction_old_r) + SUM_W_WIDE'(kp_term_r);
+    drift_new_hold_r      <= drift_new_r;
+    correction_old_hold_r <= correction_old_r;
   end
 
   assign correction_new = saturate(correction_partial_r + SUM_W_WIDE'(drift_new_hold_r));
 
+  assign state_write = valid_r[STAGES-1];
+  assign state_write_addr = CH_ADDR_W'(request_r[STAGES-1].ch);
+  assign state_write_data.correction = correction_new;
+  assign state_write_data.drift = drift_new_hold_r;
+
+  // ==========================================================================
+  // Correction table of the finaliser
+  // ==========================================================================
+
+  glj_freq_fll_force_t               force_write_data;
+  logic                [FORCE_W-1:0] force_read_bits;
+  glj_freq_fll_force_t               force_read;
+  logic                              force_hit_r;
+  glj_freq_fll_force_t               force_forward_r;
+
+  assign force_write_data.correction      = correction_new;
+  assign force_write_data.correction_prev = correction_old_hold_r;
+
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(FORCE_W)
+  ) u_force_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (state_write),
+      .i_wr_addr(state_write_addr),
+      .i_wr_data(force_write_data),
+      .i_wr_mask('1),
+      .i_rd_en  (i_read_en),
+      .i_rd_addr(CH_ADDR_W'(i_read_ch)),
+      .o_rd_data(force_read_bits)
+  );
+
+  // A write on the clock of the read is not in the returned row, so it is
+  // kept and replaces the row on the next clock.
   always_ff @(posedge i_clk) begin
-    if (valid_r[STAGES-1]) begin
-      correction_r[CH_ADDR_W'(request_r[STAGES-1].ch)] <= correction_new;
-      correction_prev_r[CH_ADDR_W'(request_r[STAGES-1].ch)] <= request_r[STAGES-1].clear ? '0 : correction_r[CH_ADDR_W'(request_r[STAGES-1].ch)];
-      drift_r[CH_ADDR_W'(request_r[STAGES-1].ch)] <= drift_new_hold_r;
+    if (!i_rst_n) begin
+      force_hit_r <= 1'b0;
+    end else if (i_read_en) begin
+      force_hit_r <= state_write && (state_write_addr == CH_ADDR_W'(i_read_ch));
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (i_read_en) begin
+      force_forward_r <= force_write_data;
+    end
+  end
+
+  assign force_read        = force_hit_r ? force_forward_r : glj_freq_fll_force_t'(force_read_bits);
+  assign o_correction      = force_read.correction;
+  assign o_correction_prev = force_read.correction_prev;
 
   // ==========================================================================
   // Table write
@@ -195,7 +264,7 @@ module glj_fll
   logic unused_cfg;
   assign unused_cfg = ^{i_loop_cfg.interval_n, i_loop_cfg.dll_kp, i_loop_cfg.dll_ki,
                         i_loop_cfg.disc_gain, i_loop_cfg.lock_threshold, i_loop_cfg.lock_max,
-                        i_loop_cfg.freq_lock_threshold, i_read_ch};
+                        i_loop_cfg.freq_lock_threshold};
 
   // ==========================================================================
   // Assertions
@@ -212,6 +281,22 @@ module glj_fll
   a_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       request_valid |-> (32'(request.ch) < NUM_CHANNELS));
+
+  // The filter reads its row four clocks before the write, one more than
+  // the table needs, so a row is never read while its write is in flight
+  for (genvar stage = 1; stage < STAGES; stage++) begin : g_state_row
+    a_state_read_after_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (valid_r[0] && valid_r[stage]) |-> (request_r[stage].ch != request_r[0].ch));
+  end
+
+  a_read_channel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read_en |-> (32'(i_read_ch) < NUM_CHANNELS));
+
+  c_force_forwarded :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read_en && state_write && (state_write_addr == CH_ADDR_W'(i_read_ch)));
 `endif
 
 endmodule

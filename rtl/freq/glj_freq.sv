@@ -84,6 +84,7 @@ module glj_freq
   // Interval finalisation
   // ==========================================================================
 
+  logic                               correction_read;
   logic                  [  CH_W-1:0] correction_ch;
   logic                  [FREQ_W-1:0] correction;
   logic                  [FREQ_W-1:0] correction_prev;
@@ -104,6 +105,7 @@ module glj_freq
       .i_snapshot_valid (snapshot_valid),
       .i_snapshot       (snapshot),
       .o_snapshot_full  (snapshot_full),
+      .o_correction_read(correction_read),
       .o_correction_ch  (correction_ch),
       .i_correction     (correction),
       .i_correction_prev(correction_prev),
@@ -134,6 +136,7 @@ module glj_freq
         .i_interval_valid  (interval_fll_valid),
         .o_interval_ready  (interval_fll_ready),
         .i_interval_request(interval_fll_request),
+        .i_read_en         (correction_read),
         .i_read_ch         (correction_ch),
         .o_correction      (correction),
         .o_correction_prev (correction_prev),
@@ -147,7 +150,7 @@ module glj_freq
 
     logic unused_fll;
     assign unused_fll = ^{seg_fll_valid, seg_fll_request, interval_fll_valid, interval_fll_request,
-                          correction_ch};
+                          correction_read, correction_ch};
   end
 
   // ==========================================================================

@@ -171,4 +171,38 @@ package glj_freq_pkg;
     logic clear;
   } glj_freq_fll_request_t;
 
+  // ==========================================================================
+  // Channel tables
+  // ==========================================================================
+
+  // Segment state, read before stage 1 and written from stage 2
+  localparam int LOCK_COUNT_W = 8;
+
+  typedef struct packed {
+    logic [GEN_W-1:0] last_gen;
+    logic unit_wraps;
+    logic interval_seen;
+    logic [LOCK_COUNT_W-1:0] lock_count;
+    logic freq_lock;
+    logic fll_hold;
+  } glj_freq_seg_state_t;
+
+  // FLL filter state, read by the filter pipeline
+  typedef struct packed {
+    logic [FREQ_W-1:0] correction;
+    logic [FREQ_W-1:0] drift;
+  } glj_freq_fll_state_t;
+
+  // Correction and previous correction, read by the finaliser
+  typedef struct packed {
+    logic [FREQ_W-1:0] correction;
+    logic [FREQ_W-1:0] correction_prev;
+  } glj_freq_fll_force_t;
+
+  // Finaliser copy of the channel configuration
+  typedef struct packed {
+    logic [CHIP_W-1:0] period;
+    logic [FREQ_W-1:0] nco_freq;
+  } glj_freq_fin_cfg_t;
+
 endpackage
