@@ -6,6 +6,7 @@ rtl/freq/glj_serial_divider.sv
 rtl/freq/glj_wide_mult.sv
 rtl/freq/glj_freq_input.sv
 rtl/freq/glj_freq_disc.sv
+rtl/freq/glj_freq_seg_state.sv
 rtl/freq/glj_freq_segment.sv
 rtl/freq/glj_fll.sv
 rtl/freq/glj_finalise.sv

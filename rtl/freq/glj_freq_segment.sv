@@ -31,7 +31,7 @@ module glj_freq_segment
   localparam int CH_ADDR_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int CONTEXT_W = $bits(glj_freq_context_t);
   localparam int ADDR_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
-  localparam int LOCK_W = 8;
+  localparam int LOCK_W = LOCK_COUNT_W;
   localparam int J_W = INTERVAL_W + 1;
   localparam int JPHI_W = J_W + UPHASE_W;
 
@@ -59,6 +59,35 @@ module glj_freq_segment
   );
 
   // ==========================================================================
+  // Segment state table
+  // ==========================================================================
+
+  glj_freq_seg_state_t            state_old;
+  logic                           state_write;
+  glj_freq_seg_state_t            state_write_data;
+  logic                           state_write_hold;
+  logic                [CH_W-1:0] state_write_ch;
+
+  glj_freq_seg_state #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_state (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_gen            (i_gen),
+      .i_read_en        (i_measured_valid),
+      .i_read_ch        (i_measured.meta.ch),
+      .o_state          (state_old),
+      .i_write_en       (state_write),
+      .i_write_ch       (state_write_ch),
+      .i_write_state    (state_write_data),
+      .i_write_hold     (state_write_hold),
+      .i_freq_lock_valid(i_freq_lock_valid),
+      .i_freq_lock_ch   (i_freq_lock_ch),
+      .i_freq_lock      (i_freq_lock),
+      .i_track_note     (i_track_note)
+  );
+
+  // ==========================================================================
   // Stage 1: tracker prediction, lock count, FLL error
   // ==========================================================================
 
@@ -83,99 +112,57 @@ module glj_freq_segment
   logic                              sums_first;
   logic                              mid_segment;
   logic              [     CH_W-1:0] s1_ch;
-  logic              [  TRACK_W-1:0] a_old;
   logic              [  TRACK_W-1:0] w_old;
   logic              [  TRACK_W-1:0] pred;
   logic              [  ANGLE_W-1:0] angle_prev;
   logic signed       [  ANGLE_W-1:0] angle_step;
   logic signed       [FLL_ERR_W-1:0] pullin_err;
+  logic                              interval_seen_new;
 
   assign context_old = glj_freq_context_t'(context_bits);
   assign s1_ch = s1_r.meta.ch;
+
   // A run starts at unit 0, except where unit 65535 of the same run wrapped
-  logic [GEN_W-1:0] last_gen_r     [NUM_CHANNELS];
-  logic             unit_wraps_r   [NUM_CHANNELS];
-  logic             interval_seen_r[NUM_CHANNELS];
-
   assign run_first = (s1_r.meta.seg_unit == '0) &&
-      !(unit_wraps_r[CH_ADDR_W'(s1_ch)] && (last_gen_r[CH_ADDR_W'(s1_ch)] == s1_r.meta.gen));
+      !(state_old.unit_wraps && (state_old.last_gen == s1_r.meta.gen));
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        unit_wraps_r[ch]    <= 1'b0;
-        interval_seen_r[ch] <= 1'b0;
-      end
-    end else if (s1_valid_r) begin
-      unit_wraps_r[CH_ADDR_W'(s1_ch)] <= (s1_r.meta.seg_unit == '1);
-      if (run_first) begin
-        interval_seen_r[CH_ADDR_W'(s1_ch)] <= 1'b0;
-      end else if (track && s1_r.meta.interval_last) begin
-        interval_seen_r[CH_ADDR_W'(s1_ch)] <= 1'b1;
-      end
+  always_comb begin
+    if (run_first) begin
+      interval_seen_new = 1'b0;
+    end else if (track && s1_r.meta.interval_last) begin
+      interval_seen_new = 1'b1;
+    end else begin
+      interval_seen_new = state_old.interval_seen;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
-      last_gen_r[CH_ADDR_W'(s1_ch)] <= s1_r.meta.gen;
-    end
-  end
   assign track = (s1_r.meta.loop_mode == LOOP_TRACK);
   assign sums_first = !track || (s1_r.meta.seg_in_interval == '0);
   assign mid_segment = (s1_r.meta.seg_in_interval == (i_loop_cfg.interval_n >> 1));
 
-  assign a_old = run_first ? '0 : context_old.track_a;
+  // The run start clears the sum rather than its operands, so the state
+  // table read does not sit in front of the 48-bit adder
   assign w_old = run_first ? '0 : context_old.track_w;
-  assign pred = a_old + w_old;
+  assign pred = run_first ? '0 : context_old.track_a + context_old.track_w;
   assign angle_prev = run_first ? s1_r.angle : context_old.angle_prev;
   assign angle_step = s1_r.angle - angle_prev;
   assign pullin_err = FLL_ERR_W'(angle_step) <<< PULLIN_ERR_SHIFT;
 
   // Lock indicators
-  logic [LOCK_W-1:0] lock_count_r[NUM_CHANNELS];
-  logic              freq_lock_r [NUM_CHANNELS];
-  logic              fll_hold_r  [NUM_CHANNELS];
   logic [LOCK_W-1:0] count_old;
   logic [LOCK_W-1:0] count_new;
   logic              good;
   logic              flag_old;
 
-  assign count_old = run_first ? '0 : lock_count_r[CH_ADDR_W'(s1_ch)];
+  assign count_old = run_first ? '0 : state_old.lock_count;
   assign good = (s1_r.mag_prompt >= i_loop_cfg.lock_threshold);
-  assign flag_old = run_first ? 1'b0 : freq_lock_r[CH_ADDR_W'(s1_ch)];
+  assign flag_old = run_first ? 1'b0 : state_old.freq_lock;
 
   always_comb begin
     if (good) begin
       count_new = (count_old >= i_loop_cfg.lock_max) ? i_loop_cfg.lock_max : count_old + 1'b1;
     end else begin
       count_new = (count_old == '0) ? '0 : count_old - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        lock_count_r[ch] <= '0;
-      end
-    end else if (s1_valid_r) begin
-      lock_count_r[CH_ADDR_W'(s1_ch)] <= count_new;
-    end
-  end
-
-  // A track decision from segment k holds the FLL from segment k + 1 on
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        fll_hold_r[ch] <= 1'b0;
-      end
-    end else begin
-      if (s1_valid_r && run_first) begin
-        fll_hold_r[CH_ADDR_W'(s1_ch)] <= 1'b0;
-      end
-      if (i_track_note.valid && (i_track_note.gen == i_gen[CH_ADDR_W'(i_track_note.ch)])) begin
-        fll_hold_r[CH_ADDR_W'(i_track_note.ch)] <= 1'b1;
-      end
     end
   end
 
@@ -187,7 +174,7 @@ module glj_freq_segment
     if (!i_rst_n) begin
       fll_valid_r <= 1'b0;
     end else begin
-      fll_valid_r <= FLL_EN && s1_valid_r && !track && (run_first || !fll_hold_r[CH_ADDR_W'(s1_ch)]);
+      fll_valid_r <= FLL_EN && s1_valid_r && !track && (run_first || !state_old.fll_hold);
     end
   end
 
@@ -291,7 +278,7 @@ module glj_freq_segment
     s1_tag.interval_last   = s1_r.meta.interval_last;
     s1_tag.sums_first      = sums_first;
     s1_tag.code_lock       = (count_new != '0);
-    s1_tag.first_interval  = run_first || !interval_seen_r[CH_ADDR_W'(s1_ch)];
+    s1_tag.first_interval  = run_first || !state_old.interval_seen;
 
     s1_work                = context_old;
     s1_work.angle_prev     = s1_r.angle;
@@ -311,17 +298,18 @@ module glj_freq_segment
 
   assign s1_dt = sums_first ? '0 : s1_r.meta.mid_time - context_old.t_first;
 
-  glj_freq_seg_tag_t                  s2_tag_r;
-  glj_freq_context_t                  s2_work_r;
-  logic              [   TRACK_W-1:0] s2_pred_r;
-  logic              [   TRACK_W-1:0] s2_w_old_r;
-  logic              [SEG_TIME_W-1:0] s2_dt_r;
-  logic              [   ANGLE_W-1:0] s2_angle_r;
-  logic              [    UNIT_W-1:0] s2_seg_unit_r;
-  logic              [   INDEX_W-1:0] s2_last_index_r;
-  logic              [    LOCK_W-1:0] s2_count_r;
-  logic                               s2_flag_old_r;
-  logic signed       [   ANGLE_W-1:0] s2_step_r;
+  glj_freq_seg_tag_t                    s2_tag_r;
+  glj_freq_context_t                    s2_work_r;
+  logic                [   TRACK_W-1:0] s2_pred_r;
+  logic                [   TRACK_W-1:0] s2_w_old_r;
+  logic                [SEG_TIME_W-1:0] s2_dt_r;
+  logic                [   ANGLE_W-1:0] s2_angle_r;
+  logic                [    UNIT_W-1:0] s2_seg_unit_r;
+  logic                [   INDEX_W-1:0] s2_last_index_r;
+  logic                                 s2_flag_old_r;
+  glj_freq_seg_state_t                  s2_state_r;
+  logic                                 s2_run_first_r;
+  logic signed         [   ANGLE_W-1:0] s2_step_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -332,19 +320,27 @@ module glj_freq_segment
   end
 
   always_ff @(posedge i_clk) begin
-    s2_prompt_i_r   <= s1_r.meta.prompt_i;
-    s2_prompt_q_r   <= s1_r.meta.prompt_q;
-    s2_tag_r        <= s1_tag;
-    s2_work_r       <= s1_work;
-    s2_pred_r       <= pred;
-    s2_w_old_r      <= w_old;
-    s2_dt_r         <= s1_dt;
-    s2_angle_r      <= s1_r.angle;
-    s2_seg_unit_r   <= s1_r.meta.seg_unit;
+    s2_prompt_i_r <= s1_r.meta.prompt_i;
+    s2_prompt_q_r <= s1_r.meta.prompt_q;
+    s2_tag_r <= s1_tag;
+    s2_work_r <= s1_work;
+    s2_pred_r <= pred;
+    s2_w_old_r <= w_old;
+    s2_dt_r <= s1_dt;
+    s2_angle_r <= s1_r.angle;
+    s2_seg_unit_r <= s1_r.meta.seg_unit;
     s2_last_index_r <= s1_r.meta.last_index;
-    s2_count_r      <= count_new;
-    s2_flag_old_r   <= flag_old;
-    s2_step_r       <= angle_step;
+    s2_flag_old_r <= flag_old;
+    s2_run_first_r <= run_first;
+    s2_state_r <= '{
+        last_gen: s1_r.meta.gen,
+        unit_wraps: (s1_r.meta.seg_unit == '1),
+        interval_seen: interval_seen_new,
+        lock_count: count_new,
+        freq_lock: 1'b0,
+        fll_hold: 1'b0
+    };
+    s2_step_r <= angle_step;
   end
 
   // FLL lock flag from the pull-in error, |step| * 2^7 against the threshold
@@ -355,20 +351,13 @@ module glj_freq_segment
   assign flag_new = (s2_tag_r.loop_mode == LOOP_TRACK) ? s2_flag_old_r :
       ((FREQ_W'(step_mag) << PULLIN_ERR_SHIFT) < i_loop_cfg.freq_lock_threshold);
 
-  // The finaliser sets the flag from each interval residual
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        freq_lock_r[ch] <= 1'b0;
-      end
-    end else begin
-      if (s2_valid_r) begin
-        freq_lock_r[CH_ADDR_W'(s2_tag_r.ch)] <= flag_new;
-      end
-      if (i_freq_lock_valid) begin
-        freq_lock_r[CH_ADDR_W'(i_freq_lock_ch)] <= i_freq_lock;
-      end
-    end
+  // Row write, the FLL hold field only on a run start
+  always_comb begin
+    state_write                = s2_valid_r;
+    state_write_ch             = s2_tag_r.ch;
+    state_write_data           = s2_state_r;
+    state_write_data.freq_lock = flag_new;
+    state_write_hold           = s2_run_first_r;
   end
 
   logic      lock_valid_r;
@@ -391,7 +380,7 @@ module glj_freq_segment
     lock_r.last_index <= s2_last_index_r;
     lock_r.code_lock  <= s2_tag_r.code_lock;
     lock_r.freq_lock  <= flag_new;
-    lock_r.lock_count <= s2_count_r;
+    lock_r.lock_count <= s2_state_r.lock_count;
   end
 
   always_comb begin
@@ -627,7 +616,7 @@ module glj_freq_segment
                            i_loop_cfg.fll_ki_pullin, i_loop_cfg.fll_kp_track,
                            i_loop_cfg.fll_ki_track, i_loop_cfg.disc_gain, i_track_note.seg_unit,
                            phi_full[TRACK_FRAC_W-UPHASE_FRAC_W-1:0], s7_tag_r.sums_first,
-                           i_freq_lock_ch, write_ch};
+                           write_ch};
 
   // ==========================================================================
   // Assertions
@@ -667,6 +656,14 @@ module glj_freq_segment
   a_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_measured_valid |-> (32'(i_measured.meta.ch) < NUM_CHANNELS));
+
+  // A track note lands after the row write of its own segment, and after
+  // the clear of a run start
+  a_note_after_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_track_note.valid && (i_track_note.gen == i_gen[CH_ADDR_W'(i_track_note.ch)])) |->
+      !((s1_valid_r && (s1_ch == i_track_note.ch)) ||
+        (s2_valid_r && (s2_tag_r.ch == i_track_note.ch))));
 `endif
 
 endmodule
