@@ -49,9 +49,31 @@ freq_fll_off_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
 freq_fll_off_FLAGS := -GFLL_EN=0
 freq_fll_off_SEED := 56
 
-# Context RAM, segment FIFO and snapshot queue on the register file models
+# Every table, the segment FIFO and the snapshot queue on the register file
+# models
 freq_macros_TOP := tb_freq
 freq_macros_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
 freq_macros_FLAGS := -DGLJ_MACROS -f rtl/macros/macros.f
 freq_macros_ARGS := +scenario=freq_stale
 freq_macros_SEED := 59
+
+# ============================================================================
+# Channel tables
+# ============================================================================
+
+TESTS += freq_seg_state freq_seg_state_macros
+
+freq_seg_state_TOP := tb_freq_seg_state
+freq_seg_state_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq_seg_state.sv
+freq_seg_state_SEED := 60
+
+freq_seg_state_macros_TOP := tb_freq_seg_state
+freq_seg_state_macros_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq_seg_state.sv
+freq_seg_state_macros_FLAGS := -GNUM_CHANNELS=32 -DGLJ_MACROS -f rtl/macros/macros.f
+freq_seg_state_macros_SEED := 61
+
+TESTS += freq_fll
+
+freq_fll_TOP := tb_fll
+freq_fll_FILES := $(FREQ_FILES) dv/unit/freq/tb_fll.sv
+freq_fll_SEED := 62
