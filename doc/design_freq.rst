@@ -119,12 +119,15 @@ The unit is split into the modules below.
      - 16-iteration vectoring CORDIC, one vector per clock
    * - ``glj_freq_segment``
      - Context pipeline: unwrap, lock, pull-in FLL request, regression sums
+   * - ``glj_freq_seg_state``
+     - Segment state table with its lock flag and FLL hold writes
    * - ``glj_freq_disc``, ``glj_divider``
      - Discriminator with a pipelined shift-subtract divider
    * - ``glj_fll``
-     - FLL state per channel and the FLL table writes
+     - FLL filter, its state table, the correction table of the finaliser
+       and the FLL table writes
    * - ``glj_finalise``
-     - Snapshot queue and interval finalisation
+     - Snapshot queue, configuration table and interval finalisation
    * - ``glj_wide_mult``, ``glj_serial_divider``
      - Multi-cycle multiply from 16-bit limbs and a one-bit-per-clock
        divider, both used by the finaliser
@@ -261,8 +264,8 @@ The context fields are listed below.
      - OR of the segment flags
 
 The sums restart on the first segment of every interval and on every pull-in
-segment. Lock count, FLL lock flag, FLL hold, the run bookkeeping and the FLL
-state are flops per channel.
+segment. Lock count, FLL lock flag, FLL hold and the run bookkeeping are kept
+in the segment state table of section 5.
 
 2.4 Unwrap
 ----------
@@ -311,7 +314,7 @@ number.
 3.1 Filter
 ----------
 
-``glj_fll`` holds C, R and the previous C of every channel in flops. It
+``glj_fll`` keeps C and R of every channel in its state table (section 5). It
 takes pull-in requests from stage 1 of the segment path and track requests
 from the finaliser, and the pull-in request wins a clock on which both
 arrive. The update is
@@ -341,9 +344,11 @@ record frequency therefore uses the last pull-in correction for the first
 two intervals of a track run and the correction written two intervals back
 for every later one. This is the current C when the first interval is
 finalised and the previous C after that, because each finalisation writes
-exactly one update. The finaliser reads C in its code phase step rather than
+exactly one update. The finaliser reads C and the previous C in its code phase step rather than
 at load, so an update of the channel's previous interval that is still in the
-FLL pipeline has always landed. With ``FLL_EN = 0`` the correction is zero.
+FLL pipeline has always landed. The read is issued on every clock of the
+modulo step and used on the clock after it. With ``FLL_EN = 0`` the
+correction is zero.
 
 4. Interval finalisation
 ========================
@@ -372,7 +377,7 @@ are listed below with their clocks.
      - Result
    * - Load
      - 1
-     - Configuration, reciprocal entry
+     - Configuration row read on the pop, reciprocal entry
    * - Scaled sum
      - 10
      - (N - 1) sum phi
@@ -440,7 +445,119 @@ bits, enough for any period from 2. A negative V with a non-zero remainder
 gives P x 2^16 minus the remainder. The mean prompt magnitude is the sum
 divided by N, rounded down.
 
-5. Budgets
+5. Channel tables
+=================
+
+5.1 Tables
+----------
+
+Every per-channel value of the unit is held in a ``glj_ram_1r1w`` of 32
+rows, which maps to ``fakeregfile_32x46`` tiles with ``GLJ_MACROS``. The read
+is registered, so each table is read one clock ahead of its use. Contents
+after reset are unknown. The tables are listed below, with the context RAM
+of section 2.3 for completeness.
+
+.. list-table:: Channel tables
+   :header-rows: 1
+
+   * - Table
+     - Fields
+     - Bits
+     - Writer
+     - Reader
+   * - Context (``glj_freq_segment``)
+     - Section 2.3
+     - 540
+     - Stage 7
+     - Issued with the segment, used on stage 1
+   * - Segment state (``glj_freq_seg_state``)
+     - ``last_gen`` (4), ``unit_wraps``, ``interval_seen``, ``lock_count``
+       (8), ``freq_lock``, ``fll_hold``
+     - 16
+     - Stage 2, with masked writes of ``freq_lock`` from the finaliser and
+       of ``fll_hold`` from the track note
+     - Issued with the segment, used on stage 1
+   * - FLL state (``glj_fll``)
+     - C, R
+     - 64
+     - Filter stage 4
+     - Issued on stage 0, registered on stage 1, used on stage 2
+   * - Correction (``glj_fll``)
+     - C, previous C
+     - 64
+     - Filter stage 4, the same write as the FLL state
+     - Issued on every clock of the finaliser's modulo step, used in its
+       code phase step
+   * - Configuration (``glj_finalise``)
+     - ``CH_PERIOD`` (25), ``CH_NCO_FREQ`` (32)
+     - 57
+     - ``i_cfg_wr``, one field per write through the write mask
+     - Issued on the pop of a snapshot, used on load
+
+The FLL state table is read on stage 0 and its read data is registered
+before the adders of stage 2, because the tile's read path and the wrapper's
+hold multiplexer leave too little of the clock for a 34-bit add with
+saturation.
+
+5.2 Write order and forwarding
+------------------------------
+
+The segment state table has one write port, which the stage 2 write of a
+segment owns. A lock flag from the finaliser or a track note that finds the
+port taken waits in its own one-entry register and is written on the next
+free clock, the lock flag first. Segment writes are at least three clocks
+apart, so a lock flag waits at most one clock and a track note at most two.
+A lock flag and a segment write of the same channel on one clock therefore
+end with the lock flag, as before. A segment write that clears ``fll_hold``
+drops a track note of the same row that is still waiting, because the note
+arrived first.
+
+The read distances are listed below. A distance is counted from the write
+clock to the clock on which the read is issued, and the table returns a write
+only at distance 1 or more.
+
+.. list-table:: Read after write
+   :header-rows: 1
+
+   * - Table
+     - Same-channel case
+     - Handling
+   * - Context, segment state (segment write)
+     - Next segment of the channel, at least 480 clocks later
+     - ``a_one_per_channel``, ``a_read_after_write``
+   * - Segment state (lock flag, track note)
+     - Written on the read clock or still waiting
+     - Forwarded from the arriving write or the waiting register
+   * - FLL state
+     - Next request of the channel, at least six clocks later
+     - ``a_one_per_channel``, ``a_state_read_after_write``
+   * - Correction
+     - Filter write on the read clock
+     - Forwarded from the write data
+   * - Configuration
+     - ``i_cfg_wr`` on the read clock
+     - Forwarded field by field
+
+A track note always arrives after the stage 2 write of its own segment,
+which ``a_note_after_row`` checks, so the clear of ``fll_hold`` at a run
+start can never overtake it.
+
+5.3 Reset
+---------
+
+The segment state table has a reset flag per channel that is set by the
+first segment write after reset. A row whose flag is clear reads as zero,
+the reset value of every field, and the first segment write after reset
+also clears ``fll_hold``. A track note or a lock flag for a row whose flag
+is clear is an assertion failure.
+
+Every other row is written before it can be read. The first FLL request of
+a run clears the filter, and the start sequence of ``glj_ctrl`` writes
+``CH_PERIOD`` and ``CH_NCO_FREQ`` before the channel produces a segment.
+The remaining reset state is the generation input, the sequencer and the
+valid bits of the pipelines.
+
+6. Budgets
 ==========
 
 The budgets measured in the unit tests are listed below. Latencies count
@@ -473,11 +590,13 @@ The testbench checks the segment latencies against 224 clocks, which leaves
 channel, and the whole block takes one sample per clock, so even N = 1 with
 every channel running leaves about 480 clocks per finalisation.
 
-No synthesis has been run on the unit yet. Every stage holds at most one
-adder of up to 54 bits, one shifter, a 32-entry read multiplexer or a
-``glj_mult``, and the largest multiplies are 24 x 17 and 22 x 22 bits.
+Elaborated with ``GLJ_MACROS``, the unit holds 37 ``fakeregfile_32x46``
+tiles, of which 7 hold the segment state, FLL state, correction and
+configuration tables of section 5. No synthesis of the unit alone has been
+run yet. Every stage holds at most one adder of up to 54 bits, one shifter or
+a ``glj_mult``, and the largest multiplies are 24 x 17 and 22 x 22 bits.
 
-6. Verification
+7. Verification
 ===============
 
 The testbench ``tb_freq`` drives segment sums and plays glj_ctrl for the
@@ -493,6 +612,15 @@ returned for the segment.
 Lock counts, units, flags, indices and the order of every output are exact.
 In track the per-segment FLL lock flag is not checked, for the reason given
 in section 2.6.
+
+Two further testbenches drive the tables of section 5 on their own, so that
+every forwarding case is met many times. ``tb_freq_seg_state`` compares the
+segment state table with a flop array written in the old order (segment row,
+then lock flag, then track note) on four channels, with segment writes three
+clocks apart and lock flags and notes aimed at the channel being read.
+``tb_fll`` compares the correction reads of ``glj_fll`` with the filter step
+of the interface specification (section 7.4) applied five clocks after each
+request. Both reset in mid-run and fail unless each forwarding case was seen.
 
 The tests are listed below, with their results for the seeds in
 ``dv/unit/freq/test.mk``.
@@ -532,6 +660,18 @@ The tests are listed below, with their results for the seeds in
      - ``FLL_EN = 0``, noise, N = 2
      - Pass, no FLL writes
    * - freq_macros
-     - freq_stale with the context RAM, segment FIFO and snapshot queue on
-       the register file models (``GLJ_MACROS``)
+     - freq_stale with every table, the segment FIFO and the snapshot queue
+       on the register file models (``GLJ_MACROS``)
      - Pass
+   * - freq_seg_state
+     - Segment state table against the flop array, 40,000 clocks
+     - Pass, 1,842, 196 and 491 reads of a lock flag on the read
+       clock, waiting and one clock old
+   * - freq_seg_state_macros
+     - As freq_seg_state with 32 channels on the register file models
+     - Pass
+   * - freq_fll
+     - Correction reads of ``glj_fll`` against the filter model, 40,000
+       clocks
+     - Pass, 3,748 reads on the clock of their row's write, 1,439
+       one clock after it
