@@ -282,8 +282,8 @@ module glj_fll
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       request_valid |-> (32'(request.ch) < NUM_CHANNELS));
 
-  // The filter reads its row four clocks before the write, one more than
-  // the table needs, so a row is never read while its write is in flight
+  // A row is read on stage 0 and written on stage 4, so no request may meet
+  // a request of its own channel in stages 1 to 4
   for (genvar stage = 1; stage < STAGES; stage++) begin : g_state_row
     a_state_read_after_write :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
