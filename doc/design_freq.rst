@@ -594,8 +594,8 @@ Synthesized on its own at the slow corner, ``glj_freq`` is 104,384 cells,
 18,226 flops and 37 ``fakeregfile_32x46`` tiles after floorplan, with a worst
 setup slack of 284 ps at 2,604 ps. Seven of the tiles hold the tables of
 section 5. The worst path runs from ``i_cfg_wr`` to the write enable of the
-configuration table, and every path inside the unit has more than 1,100 ps
-of slack. Every stage holds at most one adder of up to 54 bits, one shifter or
+configuration table, and every path that starts at a flop of the unit has
+at least 1,236 ps of slack. Every stage holds at most one adder of up to 54 bits, one shifter or
 a ``glj_mult``, and the largest multiplies are 24 x 17 and 22 x 22 bits.
 
 7. Verification
