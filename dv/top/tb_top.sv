@@ -211,9 +211,10 @@ module tb_top #(
   ))
   else assertion_failed("record word changed before it was accepted");
 
-  // No wait states
-  assert property (@(posedge clk) disable iff (!bus.i_rst_n) bus.psel && bus.penable |-> bus.pready)
-  else assertion_failed("APB wait state");
+  // At most one wait state
+  assert property (@(posedge clk) disable iff (!bus.i_rst_n)
+                   bus.psel && bus.penable && !bus.pready |=> bus.pready)
+  else assertion_failed("APB access with more than one wait state");
 
   // Known values on every handshake
   assert property (@(posedge clk) disable iff (!bus.i_rst_n) !$isunknown(

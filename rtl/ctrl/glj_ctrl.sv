@@ -62,6 +62,7 @@ module glj_ctrl
 );
 
   localparam int DROP_W = 3;
+  localparam int ROW_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 
   // ==========================================================================
   // Channel state
@@ -69,7 +70,6 @@ module glj_ctrl
 
   logic             [                  IRQ_W-1:0] irq_raw_r;
   logic             [             APB_DATA_W-1:0] rec_dropped_r;
-  glj_ctrl_ch_cfg_t                               ch_cfg           [NUM_CHANNELS];
   glj_state_e                                     state_r          [NUM_CHANNELS];
   logic             [                  GEN_W-1:0] gen_r            [NUM_CHANNELS];
   logic             [ CH_STATUS_LOCK_COUNT_W-1:0] lock_count_r     [NUM_CHANNELS];
@@ -89,6 +89,7 @@ module glj_ctrl
   logic             [                   CH_W-1:0] ch_r;
   logic             [                  IRQ_W-1:0] irq_clear;
   logic             [                  IRQ_W-1:0] irq_enable;
+  glj_ctrl_cfg_wr_t                               cfg_wr;
   logic             [     INTERVAL_N_VALUE_W-1:0] interval_n;
   logic             [  LOCK_CFG_LOCK_TRACK_W-1:0] lock_track_level;
   logic             [LOCK_CFG_PULLIN_LIMIT_W-1:0] pullin_limit;
@@ -131,7 +132,7 @@ module glj_ctrl
       .o_ch            (ch_r),
       .o_irq_clear     (irq_clear),
       .o_irq_enable    (irq_enable),
-      .o_ch_cfg        (ch_cfg),
+      .o_cfg_wr        (cfg_wr),
       .o_interval_n    (interval_n),
       .o_lock_track    (lock_track_level),
       .o_pullin_limit  (pullin_limit),
@@ -189,7 +190,6 @@ module glj_ctrl
   // ==========================================================================
 
   logic                  [NUM_CHANNELS-1:0] acquiring;
-  logic                  [        CH_W-1:0] acq_cmd_cfg_ch;
   logic                                     acq_outcome_valid;
   logic                  [        CH_W-1:0] acq_outcome_ch;
   glj_ctrl_acq_outcome_e                    acq_outcome;
@@ -198,6 +198,7 @@ module glj_ctrl
   logic                                     acq_failed;
   logic                                     acq_rec_valid;
   glj_ctrl_acq_rec_t                        acq_rec;
+  logic                                     handoff_early;
   logic                                     handoff_offer;
   logic                                     handoff_valid;
   glj_ctrl_handoff_t                        handoff;
@@ -223,9 +224,7 @@ module glj_ctrl
         .i_start_valid    (acq_start_live),
         .i_start_ch       (i_start_event.ch),
         .i_start_index    (i_start_event.index),
-        .o_cmd_cfg_ch     (acq_cmd_cfg_ch),
-        .i_cmd_cfg        (ch_cfg[acq_cmd_cfg_ch]),
-        .i_result_cfg     (ch_cfg[i_acq_result.ch]),
+        .i_cfg_wr         (cfg_wr),
         .i_shift          (capture_shift),
         .i_threshold      (acq_threshold),
         .i_timeout        (acq_timeout),
@@ -241,13 +240,13 @@ module glj_ctrl
         .o_outcome_aborted(acq_outcome_aborted),
         .o_rec_valid      (acq_rec_valid),
         .o_rec            (acq_rec),
+        .o_handoff_early  (handoff_early),
         .o_handoff_offer  (handoff_offer),
         .o_handoff_valid  (handoff_valid),
         .o_handoff        (handoff),
         .i_handoff_taken  (handoff_taken)
     );
   end else begin : g_no_acq
-    assign acq_cmd_cfg_ch      = '0;
     assign o_acq_cmd_valid     = 1'b0;
     assign o_acq_cmd           = '0;
     assign acq_outcome_valid   = 1'b0;
@@ -256,6 +255,7 @@ module glj_ctrl
     assign acq_outcome_aborted = 1'b0;
     assign acq_rec_valid       = 1'b0;
     assign acq_rec             = '0;
+    assign handoff_early       = 1'b0;
     assign handoff_offer       = 1'b0;
     assign handoff_valid       = 1'b0;
     assign handoff             = '0;
@@ -266,7 +266,6 @@ module glj_ctrl
             i_acq_result_valid,
             i_acq_result,
             acquiring,
-            acq_cmd_cfg_ch,
             capture_shift,
             acq_threshold,
             acq_timeout,
@@ -279,21 +278,23 @@ module glj_ctrl
   assign acq_failed   = acq_outcome_valid && (acq_outcome == ACQ_OUT_FAILED);
 
   // Automatic re-acquisition of lost channels, lowest channel first. The
-  // configuration check of the chosen channel is registered, to keep the
-  // wide multiplexer and compares off the state update. Both clocks must be
-  // free of APB writes, so the configuration checked is the one the start
-  // loads. The check is not taken while a write is in its setup phase,
-  // which keeps every write access off the start clock without looking at
-  // the APB inputs there.
-  logic            reacquire_any;
-  logic [CH_W-1:0] reacquire_ch;
-  logic            reacquire_fire;
-  logic            reacquire_drop;
-  logic            check_valid_r;
-  logic [CH_W-1:0] check_ch_r;
-  logic            check_ok_r;
-  logic            check_live;
-  logic            write_setup;
+  // chosen channel's row of the check table is read on one clock, checked
+  // into a register on the next, and the channel starts on the third. No APB
+  // write may be in progress on the read and check clocks, so the row checked
+  // is the row the loader reads and no write completes on the start clock.
+  logic                         reacquire_any;
+  logic              [CH_W-1:0] reacquire_ch;
+  logic                         reacquire_fire;
+  logic                         reacquire_drop;
+  logic                         write_busy;
+  logic                         check_read;
+  logic                         check_read_r;
+  logic              [CH_W-1:0] check_read_ch_r;
+  logic                         check_valid_r;
+  logic              [CH_W-1:0] check_ch_r;
+  logic                         check_ok_r;
+  logic                         check_live;
+  glj_ctrl_acq_cfg_t            check_cfg;
 
   always_comb begin
     reacquire_any = 1'b0;
@@ -306,20 +307,39 @@ module glj_ctrl
     end
   end
 
+  assign write_busy = psel && pwrite;
+  assign check_read = reacquire_any && !write_busy;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      check_read_r  <= 1'b0;
       check_valid_r <= 1'b0;
     end else begin
-      check_valid_r <= reacquire_any && !apb_write && !write_setup;
+      check_read_r  <= check_read;
+      check_valid_r <= check_read_r && !write_busy;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    check_ch_r <= reacquire_ch;
-    check_ok_r <= acq_startable(ch_cfg[reacquire_ch]);
+    check_read_ch_r <= reacquire_ch;
+    check_ch_r      <= check_read_ch_r;
+    check_ok_r      <= acq_startable(acq_cfg_unpack(check_cfg));
   end
 
-  assign write_setup = psel && !penable && pwrite;
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH($bits(glj_ctrl_acq_cfg_t))
+  ) u_check_table (
+      .i_clk    (i_clk),
+      .i_wr_en  (cfg_wr.valid),
+      .i_wr_addr(ROW_W'(cfg_wr.ch)),
+      .i_wr_data(acq_cfg_pack(cfg_wr.data)),
+      .i_wr_mask(acq_cfg_pack(cfg_wr.mask)),
+      .i_rd_en  (check_read),
+      .i_rd_addr(ROW_W'(reacquire_ch)),
+      .o_rd_data(check_cfg)
+  );
+
   assign check_live = check_valid_r && reacquire_r[check_ch_r];
   assign reacquire_fire = check_live && check_ok_r;
   assign reacquire_drop = check_live && !check_ok_r;
@@ -482,7 +502,6 @@ module glj_ctrl
   // Start loader
   // ==========================================================================
 
-  logic [        CH_W-1:0] load_cfg_ch;
   logic [NUM_CHANNELS-1:0] starting;
   logic                    load_start_valid;
   logic [        CH_W-1:0] load_start_ch;
@@ -507,14 +526,14 @@ module glj_ctrl
       .i_start_ch      (load_start_ch),
       .i_start_acq     (load_start_acq),
       .i_handoff_offer (handoff_offer),
+      .i_handoff_early (handoff_early),
       .i_handoff_valid (handoff_valid),
       .i_handoff       (handoff),
       .o_handoff_taken (handoff_taken),
       .i_gen           (gen_r),
       .i_starting      (starting),
       .i_stop_pending  (stop_pending_r),
-      .o_cfg_ch        (load_cfg_ch),
-      .i_cfg           (ch_cfg[load_cfg_ch]),
+      .i_cfg_wr        (cfg_wr),
       .o_jump_req_valid(o_jump_req_valid),
       .i_jump_req_ready(i_jump_req_ready),
       .o_jump_req      (o_jump_req),
@@ -653,6 +672,31 @@ module glj_ctrl
 
   a_track_note_with_mode_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_wr.valid == o_track_note.valid);
+
+  a_check_read_without_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_read |-> !cfg_wr.valid);
+
+  a_check_row_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r |-> !(cfg_wr.valid && (cfg_wr.ch == check_ch_r)));
+
+  // Covers
+  logic generation_wrap;
+
+  always_comb begin
+    generation_wrap = 1'b0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if ((gen_r[ch] == '1) && (gen_nxt[ch] == '0)) begin
+        generation_wrap = 1'b1;
+      end
+    end
+  end
+
+  c_irq_clear_on_set :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (irq_clear & irq_set) != '0);
+
+  c_generation_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) generation_wrap);
 `endif
 
 endmodule

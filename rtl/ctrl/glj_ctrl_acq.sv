@@ -19,9 +19,7 @@ module glj_ctrl_acq
     input  logic                                        i_start_valid,
     input  logic                  [           CH_W-1:0] i_start_ch,
     input  logic                  [        INDEX_W-1:0] i_start_index,
-    output logic                  [           CH_W-1:0] o_cmd_cfg_ch,
-    input  glj_ctrl_ch_cfg_t                            i_cmd_cfg,
-    input  glj_ctrl_ch_cfg_t                            i_result_cfg,
+    input  glj_ctrl_cfg_wr_t                            i_cfg_wr,
     input  logic                  [    ACQ_SHIFT_W-1:0] i_shift,
     input  logic                  [ACQ_THRESHOLD_W-1:0] i_threshold,
     input  logic                  [  ACQ_TIMEOUT_W-1:0] i_timeout,
@@ -37,6 +35,7 @@ module glj_ctrl_acq
     output logic                                        o_outcome_aborted,
     output logic                                        o_rec_valid,
     output glj_ctrl_acq_rec_t                           o_rec,
+    output logic                                        o_handoff_early,
     output logic                                        o_handoff_offer,
     output logic                                        o_handoff_valid,
     output glj_ctrl_handoff_t                           o_handoff,
@@ -47,14 +46,15 @@ module glj_ctrl_acq
   localparam int DIVIDEND_W = ACQ_HANDOFF_W + 1;
   localparam int BIT_COUNT_W = $clog2(DIVIDEND_W);
   localparam int QUARTER_W = ACQ_POS_W - CHIP_W;
+  localparam int ROW_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 
   // ==========================================================================
   // Per-channel acquisition state
   // ==========================================================================
 
-  logic [      INDEX_W-1:0] start_index_r[NUM_CHANNELS];
-  logic [ACQ_ATTEMPT_W-1:0] attempt_r    [NUM_CHANNELS];
   logic [ NUM_CHANNELS-1:0] searching_r;
+  logic [ACQ_ATTEMPT_W-1:0] search_attempt_r;
+  logic [ACQ_ATTEMPT_W-1:0] retry_attempt_r;
 
   logic                     result_live;
   logic                     result_retry;
@@ -64,17 +64,7 @@ module glj_ctrl_acq
   assign result_live = i_result_valid && (int'(result_ch) < NUM_CHANNELS) &&
       i_acquiring[result_ch] && searching_r[result_ch] && (i_result.gen == i_gen[result_ch]) &&
       !(i_command_valid && (i_command_ch == result_ch));
-  assign result_retry = attempt_r[result_ch] < i_retries;
-
-  always_ff @(posedge i_clk) begin
-    if (i_start_valid) begin
-      start_index_r[i_start_ch] <= i_start_index;
-      attempt_r[i_start_ch]     <= '0;
-    end
-    if (result_live && !i_result.detected && result_retry) begin
-      attempt_r[result_ch] <= attempt_r[result_ch] + 1'b1;
-    end
-  end
+  assign result_retry = search_attempt_r < i_retries;
 
   // ==========================================================================
   // Queue
@@ -101,6 +91,7 @@ module glj_ctrl_acq
   logic                                      cmd_valid_r;
   logic                                      cmd_live;
   logic                                      cmd_accept;
+  logic                                      fetch_ready;
 
   // A retry waits for a clock without a start.
   assign push_valid = i_start_valid || retry_pending_r;
@@ -120,7 +111,8 @@ module glj_ctrl_acq
 
   always_ff @(posedge i_clk) begin
     if (result_live && !i_result.detected && result_retry) begin
-      retry_ch_r <= result_ch;
+      retry_ch_r      <= result_ch;
+      retry_attempt_r <= search_attempt_r + 1'b1;
     end
   end
 
@@ -140,7 +132,7 @@ module glj_ctrl_acq
   );
 
   assign head_discard = !queue_empty && queue_head_void(marks_r, active, queue_head);
-  assign head_issue = !queue_empty && !head_discard && !cmd_valid_r;
+  assign head_issue = !queue_empty && !head_discard && !cmd_valid_r && fetch_ready;
   assign queue_pop = head_discard || head_issue;
 
   assign marks_nxt = queue_marks_next(
@@ -156,12 +148,103 @@ module glj_ctrl_acq
   end
 
   // ==========================================================================
+  // Configuration and state tables
+  // ==========================================================================
+
+  // Both tables are read ahead at the queue head, or at the channel being
+  // queued while the queue is empty. The state table is written by the
+  // start event (whole row) and by a retry (attempt only) when it joins the
+  // queue. A state write to the row being read is merged into the read data
+  // on the next clock, so a command can issue on the clock after its start
+  // event. A configuration write to the row being read costs one clock.
+  glj_ctrl_acq_cfg_t              cfg;
+  glj_ctrl_acq_state_t            state_rd_data;
+  glj_ctrl_acq_state_t            state;
+  logic                           state_wr_en;
+  glj_ctrl_acq_state_t            state_wr_data;
+  glj_ctrl_acq_state_t            state_wr_mask;
+  logic                [CH_W-1:0] state_wr_ch;
+  logic                [CH_W-1:0] fetch_ch;
+  logic                           fetch_ok_r;
+  logic                [CH_W-1:0] fetch_ch_r;
+  logic                           forward_r;
+  glj_ctrl_acq_state_t            forward_data_r;
+  glj_ctrl_acq_state_t            forward_mask_r;
+
+  assign fetch_ch = queue_empty ? push_ch : queue_head;
+
+  always_comb begin
+    state_wr_data = '0;
+    state_wr_mask = '0;
+    if (i_start_valid) begin
+      state_wr_ch               = i_start_ch;
+      state_wr_data.start_index = i_start_index;
+      state_wr_mask             = '1;
+    end else begin
+      state_wr_ch           = retry_ch_r;
+      state_wr_data.attempt = retry_attempt_r;
+      state_wr_mask.attempt = '1;
+    end
+  end
+
+  assign state_wr_en = i_start_valid || retry_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_ok_r <= 1'b0;
+      forward_r  <= 1'b0;
+    end else begin
+      fetch_ok_r <= !(i_cfg_wr.valid && (i_cfg_wr.ch == fetch_ch));
+      forward_r  <= state_wr_en && (state_wr_ch == fetch_ch);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fetch_ch_r     <= fetch_ch;
+    forward_data_r <= state_wr_data;
+    forward_mask_r <= state_wr_mask;
+  end
+
+  assign state = forward_r ?
+      ((state_rd_data & ~forward_mask_r) | (forward_data_r & forward_mask_r)) : state_rd_data;
+  assign fetch_ready = fetch_ok_r && (fetch_ch_r == queue_head);
+
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH($bits(glj_ctrl_acq_cfg_t))
+  ) u_cfg_table (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_cfg_wr.valid),
+      .i_wr_addr(ROW_W'(i_cfg_wr.ch)),
+      .i_wr_data(acq_cfg_pack(i_cfg_wr.data)),
+      .i_wr_mask(acq_cfg_pack(i_cfg_wr.mask)),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(ROW_W'(fetch_ch)),
+      .o_rd_data(cfg)
+  );
+
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH($bits(glj_ctrl_acq_state_t))
+  ) u_state_table (
+      .i_clk    (i_clk),
+      .i_wr_en  (state_wr_en && (int'(state_wr_ch) < NUM_CHANNELS)),
+      .i_wr_addr(ROW_W'(state_wr_ch)),
+      .i_wr_data(state_wr_data),
+      .i_wr_mask(state_wr_mask),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(ROW_W'(fetch_ch)),
+      .o_rd_data(state_rd_data)
+  );
+
+  // ==========================================================================
   // Command
   // ==========================================================================
 
-  glj_acq_cmd_t cmd_r;
-
-  assign o_cmd_cfg_ch = queue_head;
+  glj_acq_cmd_t                     cmd_r;
+  logic         [ACQ_ATTEMPT_W-1:0] cmd_attempt_r;
+  logic         [       CHIP_W-1:0] search_period_r;
+  logic         [ ACQ_WINDOW_W-1:0] search_window_r;
 
   // A command whose channel was stopped before glj_acq took it is withdrawn,
   // so a search never waits for samples of a channel that has gone.
@@ -184,18 +267,29 @@ module glj_ctrl_acq
     if (head_issue) begin
       cmd_r.ch          <= queue_head;
       cmd_r.gen         <= i_gen[queue_head];
-      cmd_r.start_index <= start_index_r[queue_head];
-      cmd_r.window      <= i_cmd_cfg.acq_window;
-      cmd_r.offset      <= i_cmd_cfg.start_chip;
-      cmd_r.period      <= i_cmd_cfg.period;
-      cmd_r.degree      <= i_cmd_cfg.degree;
-      cmd_r.poly_i      <= i_cmd_cfg.poly_i;
-      cmd_r.poly_q      <= i_cmd_cfg.poly_q;
-      cmd_r.seed_i      <= i_cmd_cfg.seed_i;
-      cmd_r.seed_q      <= i_cmd_cfg.seed_q;
+      cmd_r.start_index <= state.start_index;
+      cmd_r.window      <= cfg.acq_window;
+      cmd_r.offset      <= cfg.start_chip;
+      cmd_r.period      <= cfg.period;
+      cmd_r.degree      <= cfg.degree;
+      cmd_r.poly_i      <= cfg.poly_i;
+      cmd_r.poly_q      <= cfg.poly_q;
+      cmd_r.seed_i      <= cfg.seed_i;
+      cmd_r.seed_q      <= cfg.seed_q;
       cmd_r.shift       <= i_shift;
       cmd_r.threshold   <= i_threshold;
       cmd_r.timeout     <= i_timeout;
+      cmd_attempt_r     <= state.attempt;
+    end
+  end
+
+  // One search runs at a time, so the period, window and attempt of the
+  // accepted command serve its result.
+  always_ff @(posedge i_clk) begin
+    if (cmd_accept) begin
+      search_period_r  <= cmd_r.period;
+      search_window_r  <= cmd_r.window;
+      search_attempt_r <= cmd_attempt_r;
     end
   end
 
@@ -236,7 +330,7 @@ module glj_ctrl_acq
 
   assign o_rec_valid       = result_live;
   assign o_rec.result      = i_result;
-  assign o_rec.attempt     = attempt_r[result_ch];
+  assign o_rec.attempt     = search_attempt_r;
   assign o_rec.ends_run    = (outcome == ACQ_OUT_FAILED);
 
   // ==========================================================================
@@ -267,7 +361,7 @@ module glj_ctrl_acq
   distance_t                                 distance;
   logic              [ACQ_BATCH_COUNT_W-1:0] batches;
 
-  assign batches = acq_batches(i_result_cfg.acq_window);
+  assign batches = acq_batches(search_window_r);
 
   always_comb begin
     distance = acq_handoff_distance(0);
@@ -315,7 +409,7 @@ module glj_ctrl_acq
         handoff_gen_r <= i_result.gen;
         s0_r          <= i_result.s0;
         position_r    <= i_result.peaks[0].position;
-        modulus_r     <= {i_result_cfg.period, QUARTER_W'(0)};
+        modulus_r     <= {search_period_r, QUARTER_W'(0)};
         distance_r    <= distance;
         dividend_r    <= {distance, 1'b0};
         bit_r         <= BIT_COUNT_W'(DIVIDEND_W - 1);
@@ -335,6 +429,7 @@ module glj_ctrl_acq
     endcase
   end
 
+  assign o_handoff_early = (state_r == HANDOFF_SUM);
   assign o_handoff_offer = (state_r == HANDOFF_OFFER);
   assign o_handoff_valid = o_handoff_offer && handoff_live;
   assign o_handoff.ch    = handoff_ch_r;
@@ -349,14 +444,7 @@ module glj_ctrl_acq
 
 `ifndef SYNTHESIS
   logic unused;
-  assign unused = ^{
-          queue_count,
-          i_cmd_cfg.spacing,
-          i_cmd_cfg.nco_freq,
-          i_cmd_cfg.start_index,
-          i_cmd_cfg.start_frac,
-          i_result_cfg
-      };
+  assign unused = ^{queue_count, cfg.spacing};
 
   a_queue_never_full_on_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full);
@@ -386,7 +474,28 @@ module glj_ctrl_acq
   a_position_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (result_live && i_result.detected) |->
-      (i_result.peaks[0].position < {i_result_cfg.period, QUARTER_W'(0)}));
+      (i_result.peaks[0].position < {search_period_r, QUARTER_W'(0)}));
+
+  // The result belongs to the last accepted command
+  a_result_of_last_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_live |-> (searching_r == (NUM_CHANNELS'(1) << result_ch)));
+
+  a_issue_on_fetched_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_issue |-> (fetch_ok_r && (fetch_ch_r == queue_head)));
+
+  c_state_forward_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_issue && forward_r && (forward_mask_r == '1));
+
+  c_state_forward_retry :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_issue && forward_r && (forward_mask_r != '1));
+
+  c_fetch_meets_cfg_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cfg_wr.valid && (i_cfg_wr.ch == fetch_ch));
 
   a_remainder_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

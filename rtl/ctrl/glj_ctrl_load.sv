@@ -1,6 +1,6 @@
 // ============================================================================
 // glj_ctrl_load.sv
-// Start queue, jumps, pipeline copy load and arm
+// Start queue, configuration table, jumps, load and arm
 // ============================================================================
 
 module glj_ctrl_load
@@ -15,14 +15,14 @@ module glj_ctrl_load
     input  logic              [        CH_W-1:0] i_start_ch,
     input  logic                                 i_start_acq,
     input  logic                                 i_handoff_offer,
+    input  logic                                 i_handoff_early,
     input  logic                                 i_handoff_valid,
     input  glj_ctrl_handoff_t                    i_handoff,
     output logic                                 o_handoff_taken,
     input  logic              [       GEN_W-1:0] i_gen           [NUM_CHANNELS],
     input  logic              [NUM_CHANNELS-1:0] i_starting,
     input  logic              [NUM_CHANNELS-1:0] i_stop_pending,
-    output logic              [        CH_W-1:0] o_cfg_ch,
-    input  glj_ctrl_ch_cfg_t                     i_cfg,
+    input  glj_ctrl_cfg_wr_t                     i_cfg_wr,
     output logic                                 o_jump_req_valid,
     input  logic                                 i_jump_req_ready,
     output glj_jump_req_t                        o_jump_req,
@@ -33,6 +33,8 @@ module glj_ctrl_load
 );
 
   localparam int QUEUE_COUNT_W = $clog2(NUM_CHANNELS + 1);
+  localparam int ROW_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int STEP_LAST_CFG = 7;
 
   // ==========================================================================
   // Start queue
@@ -61,6 +63,8 @@ module glj_ctrl_load
   logic                                      head_discard;
   logic                                      engine_free;
   logic                                      load_live;
+  logic                                      fetch_ready;
+  logic                  [  LOAD_STEP_W-1:0] step_r;
 
   assign active = MAX_CHANNELS'(i_starting);
   assign queue_push = i_start_valid && queue_takes(marks_r, i_start_ch, queue_pop, queue_head);
@@ -83,11 +87,12 @@ module glj_ctrl_load
   // A handoff goes ahead of queued starts, because its start index is fixed.
   // The queue gives way to any handoff on offer, live or not, so the
   // configuration select comes from flops and not from the liveness check. A
-  // withdrawn handoff costs the queue one clock.
+  // withdrawn handoff costs the queue two clocks, one of them to fetch the
+  // row of the queue head.
   assign head_discard = !queue_empty && queue_head_void(marks_r, active, queue_head);
-  assign handoff_issue = i_handoff_valid && (state_r == LOAD_IDLE) && engine_free;
+  assign handoff_issue = i_handoff_valid && (state_r == LOAD_IDLE) && engine_free && fetch_ready;
   assign head_issue = !queue_empty && !head_discard && (state_r == LOAD_IDLE) && engine_free &&
-      !i_handoff_offer;
+      !i_handoff_offer && fetch_ready;
   assign issue = head_issue || handoff_issue;
   assign queue_pop = head_discard || head_issue;
   assign o_handoff_taken = handoff_issue;
@@ -109,6 +114,68 @@ module glj_ctrl_load
       acq_r[i_start_ch] <= i_start_acq;
     end
   end
+
+  // ==========================================================================
+  // Configuration table
+  // ==========================================================================
+
+  // The row of the next channel to issue is read ahead: the handoff from the
+  // clock before its offer, else the queue head, else the channel being
+  // queued. A start issues only on a row fetched on the clock before for
+  // its channel and not written on that clock. The read output then holds
+  // the row through the field writes, so no read is issued until the last
+  // field that needs it.
+  glj_ctrl_ch_cfg_t            cfg;
+  logic                        fetch_en;
+  logic             [CH_W-1:0] fetch_ch;
+  logic                        fetch_ok_r;
+  logic             [CH_W-1:0] fetch_ch_r;
+  logic                        fetch_hit;
+
+  always_comb begin
+    if (i_handoff_offer || i_handoff_early) begin
+      fetch_ch = i_handoff.ch;
+    end else if (queue_empty) begin
+      fetch_ch = i_start_ch;
+    end else begin
+      fetch_ch = queue_head;
+    end
+  end
+
+  assign fetch_en = ((state_r == LOAD_IDLE) && !issue) ||
+      ((state_r == LOAD_CONFIG) && (step_r >= LOAD_STEP_W'(STEP_LAST_CFG))) ||
+      (state_r == LOAD_WAIT) || (state_r == LOAD_LFSR_I) || (state_r == LOAD_LFSR_Q) ||
+      (state_r == LOAD_ARM);
+  assign fetch_hit = i_cfg_wr.valid && (i_cfg_wr.ch == fetch_ch);
+  assign fetch_ready = fetch_ok_r && (fetch_ch_r == issue_ch);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_ok_r <= 1'b0;
+    end else begin
+      fetch_ok_r <= fetch_en && !fetch_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_en) begin
+      fetch_ch_r <= fetch_ch;
+    end
+  end
+
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH($bits(glj_ctrl_ch_cfg_t))
+  ) u_cfg_table (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_cfg_wr.valid),
+      .i_wr_addr(ROW_W'(i_cfg_wr.ch)),
+      .i_wr_data(i_cfg_wr.data),
+      .i_wr_mask(i_cfg_wr.mask),
+      .i_rd_en  (fetch_en),
+      .i_rd_addr(ROW_W'(fetch_ch)),
+      .o_rd_data(cfg)
+  );
 
   // ==========================================================================
   // Jump request and response
@@ -134,12 +201,11 @@ module glj_ctrl_load
   assign issue_ch = i_handoff_offer ? i_handoff.ch : queue_head;
   assign issue_gen = i_handoff_offer ? i_handoff.gen : i_gen[queue_head];
   assign issue_acq = !i_handoff_offer && acq_r[queue_head];
-  assign o_cfg_ch = (state_r == LOAD_IDLE) ? issue_ch : load_ch_r;
 
   // A handoff starts at the index and code phase found by the search, and an
   // acquisition start at code phase 0.
   always_comb begin
-    issue_cfg = i_cfg;
+    issue_cfg = cfg;
     if (i_handoff_offer) begin
       issue_cfg.start_index = i_handoff.index;
       issue_cfg.start_chip  = i_handoff.chip;
@@ -206,10 +272,9 @@ module glj_ctrl_load
   // Load sequence
   // ==========================================================================
 
-  logic           [LOAD_STEP_W-1:0] step_r;
-  glj_ctrl_load_e                   state_nxt;
-  logic                             last_step;
-  logic                             rsp_ready;
+  glj_ctrl_load_e state_nxt;
+  logic           last_step;
+  logic           rsp_ready;
 
   assign last_step = (step_r == LOAD_STEP_W'(LOAD_STEPS - 1));
   assign rsp_ready = rsp_seen_r || rsp_match || load_acq_r;
@@ -289,35 +354,35 @@ module glj_ctrl_load
           case (step_r)
             4'd0: begin
               cfg_wr_nxt.field = CFG_POLY_I;
-              cfg_wr_nxt.data  = 32'(i_cfg.poly_i);
+              cfg_wr_nxt.data  = 32'(cfg.poly_i);
             end
             4'd1: begin
               cfg_wr_nxt.field = CFG_POLY_Q;
-              cfg_wr_nxt.data  = 32'(i_cfg.poly_q);
+              cfg_wr_nxt.data  = 32'(cfg.poly_q);
             end
             4'd2: begin
               cfg_wr_nxt.field = CFG_SEED_I;
-              cfg_wr_nxt.data  = 32'(i_cfg.seed_i);
+              cfg_wr_nxt.data  = 32'(cfg.seed_i);
             end
             4'd3: begin
               cfg_wr_nxt.field = CFG_SEED_Q;
-              cfg_wr_nxt.data  = 32'(i_cfg.seed_q);
+              cfg_wr_nxt.data  = 32'(cfg.seed_q);
             end
             4'd4: begin
               cfg_wr_nxt.field = CFG_DEGREE;
-              cfg_wr_nxt.data  = 32'(i_cfg.degree);
+              cfg_wr_nxt.data  = 32'(cfg.degree);
             end
             4'd5: begin
               cfg_wr_nxt.field = CFG_SPACING;
-              cfg_wr_nxt.data  = 32'(i_cfg.spacing);
+              cfg_wr_nxt.data  = 32'(cfg.spacing);
             end
             4'd6: begin
               cfg_wr_nxt.field = CFG_PERIOD;
-              cfg_wr_nxt.data  = 32'(i_cfg.period);
+              cfg_wr_nxt.data  = 32'(cfg.period);
             end
             4'd7: begin
               cfg_wr_nxt.field = CFG_NCO_FREQ;
-              cfg_wr_nxt.data  = i_cfg.nco_freq;
+              cfg_wr_nxt.data  = cfg.nco_freq;
             end
             4'd8: begin
               cfg_wr_nxt.field = CFG_START_CHIP;
@@ -406,6 +471,26 @@ module glj_ctrl_load
 
   a_handoff_not_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_issue && handoff_issue));
+
+  // The row of a channel being started is never written, so the held read
+  // output stays the row of the load
+  a_load_row_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((state_r != LOAD_IDLE) && load_live) |-> !(i_cfg_wr.valid && (i_cfg_wr.ch == load_ch_r)));
+
+  a_issue_on_fetched_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (fetch_ok_r && (fetch_ch_r ==
+      issue_ch)));
+
+  a_no_read_during_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((state_r == LOAD_CONFIG) && (step_r < LOAD_STEP_W'(STEP_LAST_CFG))) |-> !fetch_en);
+
+  c_fetch_meets_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fetch_en && fetch_hit);
+
+  c_fetch_ahead_of_handoff :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) handoff_issue && $past(i_handoff_early));
 `endif
 
 endmodule

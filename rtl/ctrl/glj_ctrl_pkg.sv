@@ -47,6 +47,62 @@ package glj_ctrl_pkg;
       acq_window: '0
   };
 
+  // Write of the control copy, driven by APB to every copy on one clock
+  typedef struct packed {
+    logic             valid;
+    logic [CH_W-1:0]  ch;
+    glj_ctrl_ch_cfg_t data;
+    glj_ctrl_ch_cfg_t mask;
+  } glj_ctrl_cfg_wr_t;
+
+  // Fields of the acquisition command and of the re-acquisition check
+  typedef struct packed {
+    logic [LFSR_W-1:0]       poly_i;
+    logic [LFSR_W-1:0]       poly_q;
+    logic [LFSR_W-1:0]       seed_i;
+    logic [LFSR_W-1:0]       seed_q;
+    logic [DEGREE_W-1:0]     degree;
+    logic [SPACING_W-1:0]    spacing;
+    logic [CHIP_W-1:0]       period;
+    logic [CHIP_W-1:0]       start_chip;
+    logic [ACQ_WINDOW_W-1:0] acq_window;
+  } glj_ctrl_acq_cfg_t;
+
+  function automatic glj_ctrl_acq_cfg_t acq_cfg_pack(glj_ctrl_ch_cfg_t cfg);
+    glj_ctrl_acq_cfg_t packed_cfg;
+    packed_cfg.poly_i     = cfg.poly_i;
+    packed_cfg.poly_q     = cfg.poly_q;
+    packed_cfg.seed_i     = cfg.seed_i;
+    packed_cfg.seed_q     = cfg.seed_q;
+    packed_cfg.degree     = cfg.degree;
+    packed_cfg.spacing    = cfg.spacing;
+    packed_cfg.period     = cfg.period;
+    packed_cfg.start_chip = cfg.start_chip;
+    packed_cfg.acq_window = cfg.acq_window;
+    return packed_cfg;
+  endfunction
+
+  function automatic glj_ctrl_ch_cfg_t acq_cfg_unpack(glj_ctrl_acq_cfg_t packed_cfg);
+    glj_ctrl_ch_cfg_t cfg;
+    cfg            = '0;
+    cfg.poly_i     = packed_cfg.poly_i;
+    cfg.poly_q     = packed_cfg.poly_q;
+    cfg.seed_i     = packed_cfg.seed_i;
+    cfg.seed_q     = packed_cfg.seed_q;
+    cfg.degree     = packed_cfg.degree;
+    cfg.spacing    = packed_cfg.spacing;
+    cfg.period     = packed_cfg.period;
+    cfg.start_chip = packed_cfg.start_chip;
+    cfg.acq_window = packed_cfg.acq_window;
+    return cfg;
+  endfunction
+
+  // Start index of the acquisition and attempt number, one row per channel
+  typedef struct packed {
+    logic [INDEX_W-1:0]           start_index;
+    logic [ACQ_CFG_RETRIES_W-1:0] attempt;
+  } glj_ctrl_acq_state_t;
+
   // ==========================================================================
   // Register selects
   // ==========================================================================
@@ -160,6 +216,11 @@ package glj_ctrl_pkg;
 
   function automatic logic sel_channel_cfg(glj_ctrl_sel_e sel);
     return sel inside {[SEL_CH_POLY_I : SEL_CH_ACQ_WINDOW]};
+  endfunction
+
+  // Reads that go through a RAM table and take one wait state
+  function automatic logic sel_table_read(glj_ctrl_sel_e sel);
+    return sel_channel_cfg(sel) || (sel == SEL_CH_AGC_GAIN);
   endfunction
 
   // ==========================================================================

@@ -1,6 +1,6 @@
 // ============================================================================
 // glj_ctrl_regs.sv
-// APB decode, register file and control copy
+// APB decode, register file and control copy tables
 // ============================================================================
 
 module glj_ctrl_regs
@@ -40,7 +40,7 @@ module glj_ctrl_regs
     output logic             [                   CH_W-1:0] o_ch,
     output logic             [                  IRQ_W-1:0] o_irq_clear,
     output logic             [                  IRQ_W-1:0] o_irq_enable,
-    output glj_ctrl_ch_cfg_t                               o_ch_cfg        [NUM_CHANNELS],
+    output glj_ctrl_cfg_wr_t                               o_cfg_wr,
     output logic             [     INTERVAL_N_VALUE_W-1:0] o_interval_n,
     output logic             [  LOCK_CFG_LOCK_TRACK_W-1:0] o_lock_track,
     output logic             [LOCK_CFG_PULLIN_LIMIT_W-1:0] o_pullin_limit,
@@ -57,66 +57,69 @@ module glj_ctrl_regs
   localparam logic [APB_DATA_W-1:0] CMD_START_AT = 1 << CH_COMMAND_START_AT_BIT;
   localparam logic [APB_DATA_W-1:0] CMD_START_ACQ = 1 << CH_COMMAND_START_ACQ_BIT;
   localparam logic [APB_DATA_W-1:0] CMD_STOP = 1 << CH_COMMAND_STOP_BIT;
+  localparam int ROW_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 
   // ==========================================================================
   // Register storage
   // ==========================================================================
 
-  logic             [                IRQ_W-1:0] irq_enable_r;
-  logic             [   INTERVAL_N_VALUE_W-1:0] interval_n_r;
-  logic             [         GAIN_VALUE_W-1:0] dll_kp_r;
-  logic             [         GAIN_VALUE_W-1:0] dll_ki_r;
-  logic             [         GAIN_VALUE_W-1:0] fll_kp_pullin_r;
-  logic             [         GAIN_VALUE_W-1:0] fll_ki_pullin_r;
-  logic             [         GAIN_VALUE_W-1:0] fll_kp_track_r;
-  logic             [         GAIN_VALUE_W-1:0] fll_ki_track_r;
-  logic             [         GAIN_VALUE_W-1:0] disc_gain_r;
-  logic             [         GAIN_VALUE_W-1:0] lock_threshold_r;
-  logic             [           APB_DATA_W-1:0] lock_cfg_r;
-  logic             [           APB_DATA_W-1:0] freq_lock_threshold_r;
-  logic             [         NUM_CHANNELS-1:0] agc_enable_r;
-  logic             [ AGC_SETPOINT_VALUE_W-1:0] agc_setpoint_r;
-  logic             [ AGC_CFG_BLOCK_LOG2_W-1:0] agc_cfg_r;
-  logic             [           APB_DATA_W-1:0] agc_gains_r;
-  logic             [           APB_DATA_W-1:0] agc_sat_r;
-  logic             [           APB_DATA_W-1:0] agc_limits_r;
-  logic             [    ACQ_CFG_RETRIES_W-1:0] acq_retries_r;
-  logic                                         auto_reacquire_r;
-  logic             [ACQ_THRESHOLD_VALUE_W-1:0] acq_threshold_r;
-  logic             [  ACQ_TIMEOUT_VALUE_W-1:0] acq_timeout_r;
-  logic             [          ACQ_SHIFT_W-1:0] acq_shift_r;
-  glj_ctrl_ch_cfg_t                             ch_cfg                [NUM_CHANNELS];
-  logic signed      [               GAIN_W-1:0] gain_copy_r           [NUM_CHANNELS];
+  logic          [                IRQ_W-1:0] irq_enable_r;
+  logic          [   INTERVAL_N_VALUE_W-1:0] interval_n_r;
+  logic          [         GAIN_VALUE_W-1:0] dll_kp_r;
+  logic          [         GAIN_VALUE_W-1:0] dll_ki_r;
+  logic          [         GAIN_VALUE_W-1:0] fll_kp_pullin_r;
+  logic          [         GAIN_VALUE_W-1:0] fll_ki_pullin_r;
+  logic          [         GAIN_VALUE_W-1:0] fll_kp_track_r;
+  logic          [         GAIN_VALUE_W-1:0] fll_ki_track_r;
+  logic          [         GAIN_VALUE_W-1:0] disc_gain_r;
+  logic          [         GAIN_VALUE_W-1:0] lock_threshold_r;
+  logic          [           APB_DATA_W-1:0] lock_cfg_r;
+  logic          [           APB_DATA_W-1:0] freq_lock_threshold_r;
+  logic          [         NUM_CHANNELS-1:0] agc_enable_r;
+  logic          [ AGC_SETPOINT_VALUE_W-1:0] agc_setpoint_r;
+  logic          [ AGC_CFG_BLOCK_LOG2_W-1:0] agc_cfg_r;
+  logic          [           APB_DATA_W-1:0] agc_gains_r;
+  logic          [           APB_DATA_W-1:0] agc_sat_r;
+  logic          [           APB_DATA_W-1:0] agc_limits_r;
+  logic          [    ACQ_CFG_RETRIES_W-1:0] acq_retries_r;
+  logic                                      auto_reacquire_r;
+  logic          [ACQ_THRESHOLD_VALUE_W-1:0] acq_threshold_r;
+  logic          [  ACQ_TIMEOUT_VALUE_W-1:0] acq_timeout_r;
+  logic          [          ACQ_SHIFT_W-1:0] acq_shift_r;
+  logic          [         NUM_CHANNELS-1:0] cfg_written_r;
+  logic          [         NUM_CHANNELS-1:0] gain_written_r;
 
   // ==========================================================================
   // APB setup phase: decode, static checks and read data
   // ==========================================================================
 
-  logic                                         setup;
-  logic                                         access;
-  logic             [                 CH_W-1:0] addr_ch;
-  logic                                         addr_ch_ok;
-  glj_ctrl_sel_e                                sel;
-  logic                                         cmd_start_at;
-  logic                                         cmd_start_acq;
-  logic                                         cmd_stop;
-  logic                                         static_error;
-  logic             [           APB_DATA_W-1:0] read_data;
-  glj_ctrl_ch_cfg_t                             addr_cfg;
+  logic                                      setup;
+  logic                                      access;
+  logic          [                 CH_W-1:0] addr_ch;
+  logic                                      addr_ch_ok;
+  glj_ctrl_sel_e                             sel;
+  logic                                      cmd_start_at;
+  logic                                      cmd_start_acq;
+  logic                                      cmd_stop;
+  logic                                      static_error;
+  logic          [           APB_DATA_W-1:0] read_data;
+  logic                                      table_wait;
+  logic                                      cfg_read;
+  logic                                      gain_read;
 
-  glj_ctrl_sel_e                                sel_r;
-  logic             [                 CH_W-1:0] ch_r;
-  logic                                         cmd_start_at_r;
-  logic                                         cmd_start_acq_r;
-  logic                                         cmd_stop_r;
-  logic                                         static_error_r;
-  logic             [           APB_DATA_W-1:0] prdata_r;
+  glj_ctrl_sel_e                             sel_r;
+  logic          [                 CH_W-1:0] ch_r;
+  logic                                      cmd_start_at_r;
+  logic                                      cmd_start_acq_r;
+  logic                                      cmd_stop_r;
+  logic                                      static_error_r;
+  logic          [           APB_DATA_W-1:0] prdata_r;
+  logic                                      wait_r;
 
   assign setup      = psel && !penable;
   assign access     = psel && penable;
   assign addr_ch    = paddr[CH_BANK_CH_LSB+:CH_W];
   assign addr_ch_ok = (int'(addr_ch) < NUM_CHANNELS);
-  assign addr_cfg   = ch_cfg[addr_ch];
 
   always_comb begin
     if (paddr[REG_WORD_LSB-1:0] != '0) begin
@@ -132,15 +135,20 @@ module glj_ctrl_regs
   assign cmd_start_acq = (pwdata == CMD_START_ACQ);
   assign cmd_stop = (pwdata == CMD_STOP);
 
+  // The configuration checks of START_AT and START_ACQ follow on the wait
+  // clock, once the row has been read.
   assign static_error = (sel == SEL_NONE) ||
       (pwrite && (pstrb != APB_STRB_FULL)) ||
       (pwrite && sel_read_only(
       sel
-  )) || (pwrite && (sel == SEL_CH_COMMAND) && !((cmd_start_at && cfg_valid(
-      addr_cfg, interval_n_r
-  )) || (cmd_start_acq && ACQ_EN && acq_cfg_valid(
-      addr_cfg, interval_n_r
-  )) || cmd_stop));
+  )) || (pwrite && (sel == SEL_CH_COMMAND) &&
+         !(cmd_start_at || (cmd_start_acq && ACQ_EN) || cmd_stop));
+
+  // Table reads and start commands
+  assign cfg_read = !pwrite && sel_channel_cfg(sel);
+  assign gain_read = !pwrite && (sel == SEL_CH_AGC_GAIN);
+  assign table_wait = cfg_read || gain_read ||
+      (pwrite && (sel == SEL_CH_COMMAND) && (cmd_start_at || cmd_start_acq));
 
   always_comb begin
     read_data = '0;
@@ -184,24 +192,7 @@ module glj_ctrl_regs
         read_data[CH_STATUS_GENERATION_LSB+:CH_STATUS_GENERATION_W] = i_gen[addr_ch];
         read_data[CH_STATUS_LOCK_COUNT_LSB+:CH_STATUS_LOCK_COUNT_W] = i_lock_count[addr_ch];
       end
-      SEL_CH_POLY_I:           read_data = APB_DATA_W'(addr_cfg.poly_i);
-      SEL_CH_POLY_Q:           read_data = APB_DATA_W'(addr_cfg.poly_q);
-      SEL_CH_SEED_I:           read_data = APB_DATA_W'(addr_cfg.seed_i);
-      SEL_CH_SEED_Q:           read_data = APB_DATA_W'(addr_cfg.seed_q);
-      SEL_CH_CODE: begin
-        read_data[CH_CODE_DEGREE_LSB+:CH_CODE_DEGREE_W]   = addr_cfg.degree;
-        read_data[CH_CODE_SPACING_LSB+:CH_CODE_SPACING_W] = addr_cfg.spacing;
-      end
-      SEL_CH_PERIOD:           read_data = APB_DATA_W'(addr_cfg.period);
-      SEL_CH_NCO_FREQ:         read_data = addr_cfg.nco_freq;
-      SEL_CH_START_INDEX:      read_data = addr_cfg.start_index;
-      SEL_CH_START_CHIP:       read_data = APB_DATA_W'(addr_cfg.start_chip);
-      SEL_CH_START_FRAC:       read_data = APB_DATA_W'(addr_cfg.start_frac);
-      SEL_CH_ACQ_WINDOW:       read_data = APB_DATA_W'(addr_cfg.acq_window);
       SEL_CH_SAMPLE_INDEX:     read_data = i_index[addr_ch];
-      SEL_CH_AGC_GAIN: begin
-        read_data[CH_AGC_GAIN_VALUE_LSB+:CH_AGC_GAIN_VALUE_W] = gain_copy_r[addr_ch];
-      end
       SEL_CH_AGC_COUNTS: begin
         read_data[CH_AGC_COUNTS_LATE_LSB+:CH_AGC_COUNTS_LATE_W] = i_late_count[addr_ch];
         read_data[CH_AGC_COUNTS_REPLACED_LSB+:CH_AGC_COUNTS_REPLACED_W] = i_replaced_count[addr_ch];
@@ -222,6 +213,7 @@ module glj_ctrl_regs
       cmd_stop_r      <= 1'b0;
       static_error_r  <= 1'b0;
       prdata_r        <= '0;
+      wait_r          <= 1'b0;
     end else if (setup) begin
       sel_r           <= sel;
       ch_r            <= addr_ch;
@@ -230,6 +222,53 @@ module glj_ctrl_regs
       cmd_stop_r      <= cmd_stop;
       static_error_r  <= static_error;
       prdata_r        <= read_data;
+      wait_r          <= table_wait;
+    end else if (wait_r) begin
+      static_error_r <= static_error_r || start_cfg_error;
+      prdata_r       <= table_data;
+      wait_r         <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // APB wait clock: table read data and start checks
+  // ==========================================================================
+
+  glj_ctrl_ch_cfg_t                    table_cfg;
+  logic             [GAIN_VALUE_W-1:0] table_gain;
+  logic                                start_cfg_error;
+  logic             [  APB_DATA_W-1:0] table_data;
+
+  assign start_cfg_error = pwrite && (sel_r == SEL_CH_COMMAND) && ((cmd_start_at_r && !cfg_valid(
+      table_cfg, interval_n_r
+  )) || (cmd_start_acq_r && !acq_cfg_valid(
+      table_cfg, interval_n_r
+  )));
+
+  always_comb begin
+    table_data = '0;
+    case (sel_r)
+      SEL_CH_POLY_I:      table_data = APB_DATA_W'(table_cfg.poly_i);
+      SEL_CH_POLY_Q:      table_data = APB_DATA_W'(table_cfg.poly_q);
+      SEL_CH_SEED_I:      table_data = APB_DATA_W'(table_cfg.seed_i);
+      SEL_CH_SEED_Q:      table_data = APB_DATA_W'(table_cfg.seed_q);
+      SEL_CH_CODE: begin
+        table_data[CH_CODE_DEGREE_LSB+:CH_CODE_DEGREE_W]   = table_cfg.degree;
+        table_data[CH_CODE_SPACING_LSB+:CH_CODE_SPACING_W] = table_cfg.spacing;
+      end
+      SEL_CH_PERIOD:      table_data = APB_DATA_W'(table_cfg.period);
+      SEL_CH_NCO_FREQ:    table_data = table_cfg.nco_freq;
+      SEL_CH_START_INDEX: table_data = table_cfg.start_index;
+      SEL_CH_START_CHIP:  table_data = APB_DATA_W'(table_cfg.start_chip);
+      SEL_CH_START_FRAC:  table_data = APB_DATA_W'(table_cfg.start_frac);
+      SEL_CH_ACQ_WINDOW:  table_data = APB_DATA_W'(table_cfg.acq_window);
+      SEL_CH_AGC_GAIN: begin
+        table_data[CH_AGC_GAIN_VALUE_LSB+:CH_AGC_GAIN_VALUE_W] = table_gain;
+      end
+      default:            table_data = '0;
+    endcase
+    if (pwrite) begin
+      table_data = '0;
     end
   end
 
@@ -255,15 +294,15 @@ module glj_ctrl_regs
       ((sel_r == SEL_CH_COMMAND) && (cmd_start_at_r || cmd_start_acq_r) && !access_startable) ||
       ((sel_r == SEL_CH_COMMAND) && cmd_stop_r && (access_state == STATE_IDLE)));
 
-  assign apb_write = access && pwrite && !static_error_r && !state_error;
+  assign apb_write = access && !wait_r && pwrite && !static_error_r && !state_error;
   assign cmd_write = apb_write && (sel_r == SEL_CH_COMMAND);
   assign start_accept = cmd_write && cmd_start_at_r;
   assign start_acq_accept = cmd_write && cmd_start_acq_r;
   assign stop_accept = cmd_write && cmd_stop_r;
 
   assign prdata = prdata_r;
-  assign pready = i_rst_n;
-  assign pslverr = access && (static_error_r || state_error);
+  assign pready = i_rst_n && !wait_r;
+  assign pslverr = access && !wait_r && (static_error_r || state_error);
 
   // ==========================================================================
   // Global registers
@@ -329,54 +368,141 @@ module glj_ctrl_regs
   end
 
   // ==========================================================================
-  // Channel control copy
+  // Control copy
   // ==========================================================================
 
-  // One register per channel rather than one array, so the copy stays in
-  // flops instead of being inferred as a memory over the flop limit
-  // AGC gain copy
+  // The first write to a row after reset writes the whole row, with the reset
+  // value in every other field, so no field of a written row is unknown.
+  // Reads of an unwritten row return the reset values.
+  glj_ctrl_cfg_wr_t cfg_wr;
+  glj_ctrl_ch_cfg_t field_data;
+  glj_ctrl_ch_cfg_t field_mask;
+  glj_ctrl_ch_cfg_t cfg_rd_data;
+  logic             cfg_rd_written_r;
+
+  always_comb begin
+    field_data = cfg_written_r[ROW_W'(ch_r)] ? '0 : CH_CFG_RESET;
+    field_mask = '0;
+    case (sel_r)
+      SEL_CH_POLY_I: begin
+        field_data.poly_i = pwdata[LFSR_W-1:0];
+        field_mask.poly_i = '1;
+      end
+      SEL_CH_POLY_Q: begin
+        field_data.poly_q = pwdata[LFSR_W-1:0];
+        field_mask.poly_q = '1;
+      end
+      SEL_CH_SEED_I: begin
+        field_data.seed_i = pwdata[LFSR_W-1:0];
+        field_mask.seed_i = '1;
+      end
+      SEL_CH_SEED_Q: begin
+        field_data.seed_q = pwdata[LFSR_W-1:0];
+        field_mask.seed_q = '1;
+      end
+      SEL_CH_CODE: begin
+        field_data.degree  = pwdata[CH_CODE_DEGREE_LSB+:CH_CODE_DEGREE_W];
+        field_data.spacing = pwdata[CH_CODE_SPACING_LSB+:CH_CODE_SPACING_W];
+        field_mask.degree  = '1;
+        field_mask.spacing = '1;
+      end
+      SEL_CH_PERIOD: begin
+        field_data.period = pwdata[CHIP_W-1:0];
+        field_mask.period = '1;
+      end
+      SEL_CH_NCO_FREQ: begin
+        field_data.nco_freq = pwdata;
+        field_mask.nco_freq = '1;
+      end
+      SEL_CH_START_INDEX: begin
+        field_data.start_index = pwdata;
+        field_mask.start_index = '1;
+      end
+      SEL_CH_START_CHIP: begin
+        field_data.start_chip = pwdata[CHIP_W-1:0];
+        field_mask.start_chip = '1;
+      end
+      SEL_CH_START_FRAC: begin
+        field_data.start_frac = pwdata[PHASE_FRAC_W-1:0];
+        field_mask.start_frac = '1;
+      end
+      SEL_CH_ACQ_WINDOW: begin
+        field_data.acq_window = pwdata[ACQ_WINDOW_W-1:0];
+        field_mask.acq_window = '1;
+      end
+      default: ;
+    endcase
+  end
+
+  assign cfg_wr.valid = apb_write && sel_channel_cfg(sel_r);
+  assign cfg_wr.ch    = ch_r;
+  assign cfg_wr.data  = field_data;
+  assign cfg_wr.mask  = cfg_written_r[ROW_W'(ch_r)] ? field_mask : '1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        gain_copy_r[ch] <= '0;
-      end
-    end else if (i_gain_wr.valid) begin
-      gain_copy_r[i_gain_wr.ch] <= i_gain_wr.gain;
+      cfg_written_r <= '0;
+    end else if (cfg_wr.valid) begin
+      cfg_written_r[ROW_W'(ch_r)] <= 1'b1;
     end
   end
 
-  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_ch_cfg
-    glj_ctrl_ch_cfg_t cfg_r;
-    logic             cfg_write;
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH($bits(glj_ctrl_ch_cfg_t))
+  ) u_cfg_table (
+      .i_clk    (i_clk),
+      .i_wr_en  (cfg_wr.valid),
+      .i_wr_addr(ROW_W'(cfg_wr.ch)),
+      .i_wr_data(cfg_wr.data),
+      .i_wr_mask(cfg_wr.mask),
+      .i_rd_en  (setup && (cfg_read || (table_wait && pwrite))),
+      .i_rd_addr(ROW_W'(addr_ch)),
+      .o_rd_data(cfg_rd_data)
+  );
 
-    assign cfg_write = apb_write && (ch_r == CH_W'(ch));
+  // ==========================================================================
+  // AGC gain copy
+  // ==========================================================================
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        cfg_r <= CH_CFG_RESET;
-      end else if (cfg_write) begin
-        case (sel_r)
-          SEL_CH_POLY_I:      cfg_r.poly_i <= pwdata[LFSR_W-1:0];
-          SEL_CH_POLY_Q:      cfg_r.poly_q <= pwdata[LFSR_W-1:0];
-          SEL_CH_SEED_I:      cfg_r.seed_i <= pwdata[LFSR_W-1:0];
-          SEL_CH_SEED_Q:      cfg_r.seed_q <= pwdata[LFSR_W-1:0];
-          SEL_CH_CODE: begin
-            cfg_r.degree  <= pwdata[CH_CODE_DEGREE_LSB+:CH_CODE_DEGREE_W];
-            cfg_r.spacing <= pwdata[CH_CODE_SPACING_LSB+:CH_CODE_SPACING_W];
-          end
-          SEL_CH_PERIOD:      cfg_r.period <= pwdata[CHIP_W-1:0];
-          SEL_CH_NCO_FREQ:    cfg_r.nco_freq <= pwdata;
-          SEL_CH_START_INDEX: cfg_r.start_index <= pwdata;
-          SEL_CH_START_CHIP:  cfg_r.start_chip <= pwdata[CHIP_W-1:0];
-          SEL_CH_START_FRAC:  cfg_r.start_frac <= pwdata[PHASE_FRAC_W-1:0];
-          SEL_CH_ACQ_WINDOW:  cfg_r.acq_window <= pwdata[ACQ_WINDOW_W-1:0];
-          default:            ;
-        endcase
-      end
+  logic [GAIN_VALUE_W-1:0] gain_rd_data;
+  logic                    gain_rd_written_r;
+  logic                    gain_write;
+
+  assign gain_write = i_gain_wr.valid && (int'(i_gain_wr.ch) < NUM_CHANNELS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gain_written_r <= '0;
+    end else if (gain_write) begin
+      gain_written_r[ROW_W'(i_gain_wr.ch)] <= 1'b1;
     end
-
-    assign ch_cfg[ch] = cfg_r;
   end
+
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(GAIN_VALUE_W)
+  ) u_gain_table (
+      .i_clk    (i_clk),
+      .i_wr_en  (gain_write),
+      .i_wr_addr(ROW_W'(i_gain_wr.ch)),
+      .i_wr_data(GAIN_VALUE_W'(i_gain_wr.gain)),
+      .i_wr_mask('1),
+      .i_rd_en  (setup && gain_read),
+      .i_rd_addr(ROW_W'(addr_ch)),
+      .o_rd_data(gain_rd_data)
+  );
+
+  // Written flags, sampled with the read
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      cfg_rd_written_r  <= cfg_written_r[ROW_W'(addr_ch)];
+      gain_rd_written_r <= gain_written_r[ROW_W'(addr_ch)];
+    end
+  end
+
+  assign table_cfg = cfg_rd_written_r ? cfg_rd_data : CH_CFG_RESET;
+  assign table_gain = gain_rd_written_r ? gain_rd_data : '0;
 
   // ==========================================================================
   // Configuration outputs
@@ -417,7 +543,7 @@ module glj_ctrl_regs
   assign o_acq_retries    = acq_retries_r;
   assign o_auto_reacquire = auto_reacquire_r;
 
-  assign o_ch_cfg         = ch_cfg;
+  assign o_cfg_wr         = cfg_wr;
   assign o_interval_n     = interval_n_r;
   assign o_lock_track     = lock_cfg_r[LOCK_CFG_LOCK_TRACK_LSB+:LOCK_CFG_LOCK_TRACK_W];
   assign o_pullin_limit   = lock_cfg_r[LOCK_CFG_PULLIN_LIMIT_LSB+:LOCK_CFG_PULLIN_LIMIT_W];
@@ -436,8 +562,8 @@ module glj_ctrl_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_pready_outside_reset :
-  assert property (@(posedge i_clk) i_rst_n |-> pready);
+  a_pready_outside_wait :
+  assert property (@(posedge i_clk) (i_rst_n && !wait_r) |-> pready);
 
   a_pready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !pready);
@@ -446,7 +572,31 @@ module glj_ctrl_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pslverr |-> access);
 
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> ($past(
+      setup
+  ) || $past(
+      access && !pready
+  )));
+
+  a_one_wait_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && !pready) |=> pready);
+
+  a_wait_for_table_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && !pready) |-> $past(
+      setup && table_wait
+  ));
+
+  // APB writes the control copy on access clocks and reads it on setup clocks
+  a_cfg_table_no_write_on_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(cfg_wr.valid && setup && (cfg_read || (table_wait && pwrite))));
+
+  c_pslverr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pslverr);
+
+  c_gain_read_meets_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      setup && gain_read && gain_write && (i_gain_wr.ch == addr_ch));
 
   a_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

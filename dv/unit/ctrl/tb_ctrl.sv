@@ -203,8 +203,25 @@ module tb_ctrl #(
   // APB master
   // ==========================================================================
 
+  // Wait states of interface section 9.2: one for a read of a configuration
+  // register or CH_AGC_GAIN and for a write of START_AT or START_ACQ, none
+  // for any other access
+  function automatic int expected_waits(bit write, int addr, int unsigned data);
+    int offset;
+    if ((addr & 3) != 0 || addr < CH_BASE || (addr - CH_BASE) / CH_STRIDE >= NUM_CHANNELS) begin
+      return 0;
+    end
+    offset = (addr - CH_BASE) % CH_STRIDE;
+    if (!write) begin
+      return ((offset >= CH_POLY_I && offset <= CH_START_FRAC) || offset == CH_ACQ_WINDOW ||
+              offset == CH_AGC_GAIN) ? 1 : 0;
+    end
+    return (offset == CH_COMMAND && (data == CMD_START_AT || data == CMD_START_ACQ)) ? 1 : 0;
+  endfunction
+
   task automatic apb(input bit write, input int addr, input int unsigned data,
                      input logic [3:0] strb, output int unsigned rdata, output bit err);
+    int waits;
     @(negedge clk);
     paddr   = 12'(addr);
     pwrite  = write;
@@ -216,7 +233,22 @@ module tb_ctrl #(
     @(negedge clk);
     penable = 1'b1;
     #0.5;
+    waits = 0;
+    while (pready !== 1'b1 && waits < 8) begin
+      result.check(pslverr === 1'b0, $sformatf("pslverr in a wait state of %h", addr));
+      @(negedge clk);
+      #0.5;
+      waits++;
+    end
     result.check(pready === 1'b1, $sformatf("pready low in access to %h", addr));
+    result.check(waits == expected_waits(write, addr, data), $sformatf(
+                 "%0d wait states in access to %h, expected %0d",
+                 waits,
+                 addr,
+                 expected_waits(
+                     write, addr, data
+                 )
+                 ));
     rdata = prdata;
     err   = pslverr;
     @(posedge clk);
@@ -1226,6 +1258,43 @@ module tb_ctrl #(
     write_reg(IRQ_ENABLE, 0);
   endtask
 
+  // A gain word written before the setup clock of a CH_AGC_GAIN read is
+  // returned. One written on the setup or the wait clock is not.
+  task automatic phase_gain_read_races();
+    int unsigned        data;
+    int                 ch;
+    logic        [15:0] old_gain;
+    logic        [15:0] new_gain;
+
+    for (int lead = 1; lead >= -1; lead--) begin
+      ch       = $urandom_range(NUM_CHANNELS - 1);
+      old_gain = gain[ch];
+      new_gain = ~old_gain;
+      fork
+        begin
+          repeat (lead + 1) @(negedge clk);
+          read_reg(ch_addr(ch, CH_AGC_GAIN), data);
+        end
+        begin
+          repeat (2) @(negedge clk);
+          gain_wr.valid = 1'b1;
+          gain_wr.ch    = CH_W'(ch);
+          gain_wr.gain  = new_gain;
+          @(negedge clk);
+          gain_wr.valid = 1'b0;
+        end
+      join
+      gain[ch] = new_gain;
+      result.check(data == ((lead > 0) ? {16'd0, new_gain} : {16'd0, old_gain}), $sformatf(
+                   "CH_AGC_GAIN of channel %0d with the gain written %0d clocks after setup: %h",
+                   ch,
+                   -lead,
+                   data
+                   ));
+      expect_reg(ch_addr(ch, CH_AGC_GAIN), {16'd0, new_gain}, "CH_AGC_GAIN after the race");
+    end
+  endtask
+
   task automatic phase_outputs();
     write_reg('h024, 16'h1234);
     write_reg('h044, 32'h1122_3344);
@@ -1309,6 +1378,7 @@ module tb_ctrl #(
     phase_outputs();
     phase_invalid_starts();
     phase_irq();
+    phase_gain_read_races();
 
     for (int run = 0; run < RANDOM_RUNS; run++) begin
       if (!cfg.randomize()) begin

@@ -32,7 +32,6 @@ module tb_mut_ctrl_acq
   logic                                     start_valid;
   logic                  [        CH_W-1:0] start_ch;
   logic                  [     INDEX_W-1:0] start_index;
-  logic                  [        CH_W-1:0] cmd_cfg_ch;
   logic                                     cmd_valid;
   glj_acq_cmd_t                             cmd;
   logic                                     result_valid;
@@ -43,6 +42,7 @@ module tb_mut_ctrl_acq
   logic                                     outcome_aborted;
   logic                                     rec_valid;
   glj_ctrl_acq_rec_t                        rec;
+  logic                                     handoff_early;
   logic                                     handoff_offer;
   logic                                     handoff_valid;
   glj_ctrl_handoff_t                        handoff;
@@ -60,9 +60,7 @@ module tb_mut_ctrl_acq
       .i_start_valid    (start_valid),
       .i_start_ch       (start_ch),
       .i_start_index    (start_index),
-      .o_cmd_cfg_ch     (cmd_cfg_ch),
-      .i_cmd_cfg        ('0),
-      .i_result_cfg     ('0),
+      .i_cfg_wr         ('0),
       .i_shift          ('0),
       .i_threshold      ('0),
       .i_timeout        ('0),
@@ -78,6 +76,7 @@ module tb_mut_ctrl_acq
       .o_outcome_aborted(outcome_aborted),
       .o_rec_valid      (rec_valid),
       .o_rec            (rec),
+      .o_handoff_early  (handoff_early),
       .o_handoff_offer  (handoff_offer),
       .o_handoff_valid  (handoff_valid),
       .o_handoff        (handoff),
