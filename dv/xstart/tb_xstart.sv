@@ -165,6 +165,12 @@ module tb_xstart;
     @(negedge clk);
     penable = 1'b1;
     #(SETTLE_NS);
+
+    // Channel bank accesses that read a RAM table take one wait state
+    if ((pready === 1'b0) && address[CH_BANK_SEL_BIT]) begin
+      @(negedge clk);
+      #(SETTLE_NS);
+    end
     if (pready !== 1'b1) begin
       report($sformatf("pready is %b in the access phase at 0x%03h", pready, address));
     end
