@@ -95,23 +95,35 @@ The control block is split into five modules, listed below.
      - Per-source record queues, arrival order queue, generation and fit
        checks, record FIFO
 
-The control copy is held as one register per channel, not as one array, so
-synthesis keeps it in flops instead of inferring a memory above the flop
-limit.
+Per-channel configuration and acquisition state are held in RAM tables
+behind ``glj_ram_1r1w`` (section 2.8). Flops are kept only for the state that
+must be reset: the channel state, the generation, the lock count, the start
+and acquisition queues and the written flags of the tables.
 
 2.2 APB access
 --------------
 
-Every access takes two clocks. On the setup clock the address is decoded,
-the static checks are made and read data is registered, so ``prdata`` is
-stable through the access clock. The static checks are an unmapped or
-unaligned address, a write with ``pstrb`` other than all ones, a write to a
-read-only register, a malformed command, a START_AT with an invalid
-configuration and a START_ACQ with an invalid configuration or window or in a
-build without acquisition (interface section 9.3). On the access clock the
-state checks use the channel state of that clock: configuration writes,
-START_AT and START_ACQ need idle or lost, STOP needs any state but idle. A refused write has no effect.
-``pready`` equals ``i_rst_n``.
+An access without a table read takes two clocks. On the setup clock the
+address is decoded, the static checks are made and read data is registered,
+so ``prdata`` is stable through the access clock. The static checks are an
+unmapped or unaligned address, a write with ``pstrb`` other than all ones, a
+write to a read-only register, a malformed command and a START_ACQ in a build
+without acquisition.
+
+A read of a configuration register or of CH_AGC_GAIN, and a write of START_AT
+or START_ACQ, issue the table read on the setup clock and hold ``pready`` low
+on the first access clock, the wait clock. On the wait clock the row is
+taken from the read output, or the reset values when the row has not been
+written since reset, and the read data and the configuration check
+(interface section 9.3) are registered. ``pready`` is high on the next clock,
+which completes the access. The written flag is sampled with the read, so
+data and flag always belong to the same clock.
+
+On the completing clock the state checks use the channel state of that clock:
+configuration writes, START_AT and START_ACQ need idle or lost, STOP needs
+any state but idle. A refused write has no effect. A write reaches the tables
+on its completing clock, and the next access cannot read before the clock
+after, so APB always reads what it has written.
 
 The rules below refine the interface where it leaves a choice.
 
@@ -230,13 +242,16 @@ that expects them. An acquisition result must also belong to the command
 that was sent for the channel. Everything else is dropped silently.
 
 A channel that enters lost while AUTO_REACQUIRE is set is marked for
-re-acquisition. The configuration of the lowest marked channel is checked into
-a register, and on the next clock the channel is started as by START_ACQ.
-Neither clock may carry an APB write, so the configuration that was checked is
-the one the start loads. The check is not taken on the setup clock of a write
-either, so the start clock can never be the access clock of a write and the
-start channel is selected from flops alone. A channel whose configuration is
-no longer valid is unmarked and stays lost. A command to the channel also
+re-acquisition. The row of the lowest marked channel is read from the check
+table on one clock, its configuration is checked into a register on the next,
+and on the third the channel is started as by START_ACQ. The read and the
+check are taken only on clocks with no write access in progress (``psel``
+and ``pwrite`` not both high), because a write that completes on any of the three clocks
+would make the loaded configuration differ from the checked one. An access
+with at most one wait state that completes on the start clock is in progress
+on the check clock, so the start clock never completes a write and the start
+channel is selected from flops alone. A channel whose configuration is no
+longer valid is unmarked and stays lost. A command to the channel also
 unmarks it.
 
 Stops to the head leave through a per-channel pending mask, lowest channel
@@ -250,7 +265,15 @@ An accepted START_AT or START_ACQ, and a re-acquisition, place the channel
 in the start queue, which holds each channel at most once and serves starts
 in order. A STOP leaves the entry in place and marks it void, and a later
 start of the channel reuses it, so the queue cannot overflow. A handoff from
-``glj_ctrl_acq`` goes ahead of the queue. The queue waits while a handoff is
+``glj_ctrl_acq`` goes ahead of the queue.
+
+The loader reads its configuration table one clock ahead of the issue: the
+handoff channel from the clock before the offer, else the queue head, else
+the channel being queued on that clock. A start issues only on a row fetched
+on the clock before for its channel and not written on that clock, so a
+command accepted into an empty queue issues on the next clock. No read is
+issued from the issue until the NCO word has been written, so the read output
+holds the row through the field writes. The queue waits while a handoff is
 on offer, also on the clock on which the handoff of a stopped channel is
 withdrawn, so the configuration select does not depend on the liveness
 check. The loader serves one channel at a time. For START_AT:
@@ -309,22 +332,29 @@ other channels add their own load times.
 ---------------
 
 ``glj_ctrl_acq`` keeps, per channel, the start index S_A from the
-acquisition's start event and the attempt number. A channel joins its queue
-on that start event and again on a retry. The queue works like the start
+acquisition's start event and the attempt number in its state table. A
+channel joins its queue on that start event and again on a retry. The start
+event writes the whole row with attempt 0. A retry writes the attempt alone
+when the channel joins the queue. The queue works like the start
 queue: each channel at most once, void entries dropped at the head. A retry
 that meets a start event on the same clock waits for the next clock without
 one.
 
 The head of the queue becomes a registered ``glj_acq_cmd_t`` built from the
-control copy: S_A, the window, W0 = CH_START_CHIP, the code, the shift and
+acquisition configuration table and the state table, both read one clock
+ahead at the queue head or at the channel being queued: S_A, the window,
+W0 = CH_START_CHIP, the code, the shift and
 the global threshold and timeout. The shift is a registered compare of
 AGC_SETPOINT against the fifteen limits of interface section 11.2, so no
 multiplier is used. The command is held until ``glj_acq`` takes it. If the
 channel leaves acquire or changes generation first, the command is
 withdrawn, so a search never waits for samples of a stopped channel.
 
-A result is used when its channel is in acquire with the same generation, has
-a command outstanding and has no command written on the same clock. Every
+The period, window and attempt of the command are registered when
+``glj_acq`` takes it. One search runs at a time, so they serve the result of
+that search, and the result needs no table read. A result is used when its
+channel is in acquire with the same generation, has a command outstanding and
+has no command written on the same clock. Every
 such result produces an acquisition record. The record of a final failed
 attempt is marked as ending its run, so it passes the generation check after
 the loss has changed the generation.
@@ -394,6 +424,92 @@ here are start refused, lock lost, record dropped, gain word late
 (``i_late_event``), saturation (``i_sat_event``), acquisition done,
 acquisition failed and capture aborted.
 
+2.8 RAM tables
+--------------
+
+Each reader of per-channel state has its own table, and every table has one
+write port. The configuration tables are written together by the APB write
+of a configuration register, with a write mask for the field. The first write
+to a row after reset writes the whole row with the reset value in every other
+field, so a written row holds no unknown bits. One flag per channel records
+that the row has been written since reset, and APB reads of an unwritten row
+return the reset values. The other readers never read an unwritten row for a
+run, because a start needs a valid configuration. The tables are listed below.
+Widths are for the 32-channel build, which maps each table to
+``fakeregfile_32x46`` tiles.
+
+.. list-table:: Control block tables
+   :header-rows: 1
+
+   * - Table
+     - Writer
+     - Reader and read clock
+     - Fields
+     - Bits
+   * - ``glj_ctrl_regs.u_cfg_table``
+     - APB configuration write
+     - APB, setup clock of a read or START command
+     - Every field of ``glj_ctrl_ch_cfg_t``
+     - 254
+   * - ``glj_ctrl_regs.u_gain_table``
+     - ``i_gain_wr``
+     - APB, setup clock of a CH_AGC_GAIN read
+     - Gain
+     - 16
+   * - ``glj_ctrl_load.u_cfg_table``
+     - APB configuration write
+     - Loader, clock before the issue, held to the NCO word
+     - Every field of ``glj_ctrl_ch_cfg_t``
+     - 254
+   * - ``glj_ctrl_acq.u_cfg_table``
+     - APB configuration write
+     - Command builder, clock before the head issue
+     - ``glj_ctrl_acq_cfg_t`` (codes, degree, spacing, period, start chip,
+       window)
+     - 174
+   * - ``glj_ctrl_acq.u_state_table``
+     - Start event (row) or retry (attempt), start first
+     - Command builder, clock before the head issue
+     - S_A, attempt
+     - 36
+   * - ``glj_ctrl.u_check_table``
+     - APB configuration write
+     - Re-acquisition check, two clocks before the start
+     - ``glj_ctrl_acq_cfg_t``
+     - 174
+
+The written flags are ``cfg_written_r`` (configuration tables) and
+``gain_written_r`` (gain table), one bit per channel each.
+
+The hazards between a write and a read of one row are handled as follows.
+
+.. list-table:: Write and read of one row
+   :header-rows: 1
+
+   * - Table
+     - Same row written on the read clock
+   * - APB configuration table
+     - Cannot occur, APB writes on access clocks and reads on setup clocks
+   * - Gain table
+     - The read returns the old gain (interface section 9.2)
+   * - Loader configuration table
+     - The fetch is discarded and repeated, and the issue waits one clock
+   * - Acquisition configuration table
+     - The fetch is discarded and repeated
+   * - Acquisition state table
+     - The write is merged into the read data by its mask on the next clock
+       (distance 0), so a command can issue on the clock after the start
+       event
+   * - Check table
+     - Cannot occur, the check reads only without a write in progress
+
+Assertions check that no configuration write meets a read of the check or APB
+table, that the loader row is never written during a load, that every issue
+uses a row fetched for its channel, and that every live acquisition result
+belongs to the one search in flight. Cover properties record the merged
+state reads for a start and a retry, discarded fetches, the handoff fetched
+ahead of its offer and a gain read on the clock of a gain write.
+
 3. Top level
 ============
 
@@ -439,7 +555,9 @@ written from the interface and run with assertions on.
        pull-in, track and lock loss with record contents, STOP at each step of
        a run, start refusal, pull-in limit, queue order, record FIFO overflow
        with drop counting, interrupt masking and clear against a new event,
-       reset in a run. ``ctrl`` uses 8 channels and ``ctrl_32`` the full 32.
+       reset in a run. Every access checks its wait states against interface
+       section 9.2, and a gain word is written one clock before, on and one
+       clock after the setup clock of a CH_AGC_GAIN read. ``ctrl`` uses 8 channels and ``ctrl_32`` the full 32.
    * - ``ctrl``, ``ctrl_32`` (acquisition)
      - A ``glj_acq`` model answers commands with planned results. START_ACQ
        arm and pipeline copy, every command field, the shift at setpoints on

@@ -833,8 +833,39 @@ is invalid in the current state or build (START_AT or START_ACQ while
 running, START_ACQ with ACQ_EN = 0, STOP in idle, more or fewer than one
 command bit, that is a CH_COMMAND value other than 1, 2 or 4) or whose
 configuration is invalid. PSTRB must be all ones on
-writes; a partial write is refused with PSLVERR. PPROT is ignored. Every
-access completes in two cycles (no wait states).
+writes; a partial write is refused with PSLVERR. PPROT is ignored.
+
+Per-channel configuration and the AGC gain are held in RAM, and an access
+that reads them takes one wait state. The wait states of each kind of access
+are listed in the following table. PREADY is low for exactly that many clocks of
+the access phase, and PSLVERR and PRDATA are valid on the clock on which
+PREADY is high.
+
+.. list-table:: Wait states
+   :header-rows: 1
+
+   * - Access
+     - Wait states
+   * - Read of CH_POLY_I to CH_START_FRAC, CH_ACQ_WINDOW or CH_AGC_GAIN of a
+       mapped channel
+     - 1
+   * - Write of 1 (START_AT) or 2 (START_ACQ) to CH_COMMAND of a mapped
+       channel, accepted or refused
+     - 1
+   * - Every other access, unmapped and unaligned ones included
+     - 0
+
+A read returns the configuration as written by every write that completed
+before the read started. A gain word reaches CH_AGC_GAIN when it is written
+before the setup clock of the read. A word written on the setup or the wait
+clock is returned by the next read. Configuration writes are refused while a
+channel is not idle or lost, and a start, a handoff jump or an acquisition
+command reads only the configuration of a channel in a run, so these never
+meet a write of the same channel. A START_AT or START_ACQ checks the
+configuration as written before the command started, and it is the
+configuration the start loads. An automatic re-acquisition (section 11.5)
+checks and loads the configuration written before it is decided, and it is
+decided only on clocks without a write access in progress.
 
 Status registers show the block's state at the read. CH_SAMPLE_INDEX does not
 yet count the samples in the input pipeline, at most 3 clocks' worth. A state
