@@ -64,6 +64,7 @@ module glj_ctrl_load
   logic                                      engine_free;
   logic                                      load_live;
   logic                                      fetch_ready;
+  logic                  [         CH_W-1:0] issue_ch;
   logic                  [  LOAD_STEP_W-1:0] step_r;
 
   assign active = MAX_CHANNELS'(i_starting);
@@ -192,7 +193,6 @@ module glj_ctrl_load
   logic             [       31:0] offset_r;
   logic             [INDEX_W-1:0] arm_index_r;
   logic                           load_acq_r;
-  logic             [   CH_W-1:0] issue_ch;
   logic             [  GEN_W-1:0] issue_gen;
   logic                           issue_acq;
   glj_ctrl_ch_cfg_t               issue_cfg;

@@ -63,58 +63,62 @@ module glj_ctrl_regs
   // Register storage
   // ==========================================================================
 
-  logic          [                IRQ_W-1:0] irq_enable_r;
-  logic          [   INTERVAL_N_VALUE_W-1:0] interval_n_r;
-  logic          [         GAIN_VALUE_W-1:0] dll_kp_r;
-  logic          [         GAIN_VALUE_W-1:0] dll_ki_r;
-  logic          [         GAIN_VALUE_W-1:0] fll_kp_pullin_r;
-  logic          [         GAIN_VALUE_W-1:0] fll_ki_pullin_r;
-  logic          [         GAIN_VALUE_W-1:0] fll_kp_track_r;
-  logic          [         GAIN_VALUE_W-1:0] fll_ki_track_r;
-  logic          [         GAIN_VALUE_W-1:0] disc_gain_r;
-  logic          [         GAIN_VALUE_W-1:0] lock_threshold_r;
-  logic          [           APB_DATA_W-1:0] lock_cfg_r;
-  logic          [           APB_DATA_W-1:0] freq_lock_threshold_r;
-  logic          [         NUM_CHANNELS-1:0] agc_enable_r;
-  logic          [ AGC_SETPOINT_VALUE_W-1:0] agc_setpoint_r;
-  logic          [ AGC_CFG_BLOCK_LOG2_W-1:0] agc_cfg_r;
-  logic          [           APB_DATA_W-1:0] agc_gains_r;
-  logic          [           APB_DATA_W-1:0] agc_sat_r;
-  logic          [           APB_DATA_W-1:0] agc_limits_r;
-  logic          [    ACQ_CFG_RETRIES_W-1:0] acq_retries_r;
-  logic                                      auto_reacquire_r;
-  logic          [ACQ_THRESHOLD_VALUE_W-1:0] acq_threshold_r;
-  logic          [  ACQ_TIMEOUT_VALUE_W-1:0] acq_timeout_r;
-  logic          [          ACQ_SHIFT_W-1:0] acq_shift_r;
-  logic          [         NUM_CHANNELS-1:0] cfg_written_r;
-  logic          [         NUM_CHANNELS-1:0] gain_written_r;
+  logic             [                IRQ_W-1:0] irq_enable_r;
+  logic             [   INTERVAL_N_VALUE_W-1:0] interval_n_r;
+  logic             [         GAIN_VALUE_W-1:0] dll_kp_r;
+  logic             [         GAIN_VALUE_W-1:0] dll_ki_r;
+  logic             [         GAIN_VALUE_W-1:0] fll_kp_pullin_r;
+  logic             [         GAIN_VALUE_W-1:0] fll_ki_pullin_r;
+  logic             [         GAIN_VALUE_W-1:0] fll_kp_track_r;
+  logic             [         GAIN_VALUE_W-1:0] fll_ki_track_r;
+  logic             [         GAIN_VALUE_W-1:0] disc_gain_r;
+  logic             [         GAIN_VALUE_W-1:0] lock_threshold_r;
+  logic             [           APB_DATA_W-1:0] lock_cfg_r;
+  logic             [           APB_DATA_W-1:0] freq_lock_threshold_r;
+  logic             [         NUM_CHANNELS-1:0] agc_enable_r;
+  logic             [ AGC_SETPOINT_VALUE_W-1:0] agc_setpoint_r;
+  logic             [ AGC_CFG_BLOCK_LOG2_W-1:0] agc_cfg_r;
+  logic             [           APB_DATA_W-1:0] agc_gains_r;
+  logic             [           APB_DATA_W-1:0] agc_sat_r;
+  logic             [           APB_DATA_W-1:0] agc_limits_r;
+  logic             [    ACQ_CFG_RETRIES_W-1:0] acq_retries_r;
+  logic                                         auto_reacquire_r;
+  logic             [ACQ_THRESHOLD_VALUE_W-1:0] acq_threshold_r;
+  logic             [  ACQ_TIMEOUT_VALUE_W-1:0] acq_timeout_r;
+  logic             [          ACQ_SHIFT_W-1:0] acq_shift_r;
+  logic             [         NUM_CHANNELS-1:0] cfg_written_r;
+  logic             [         NUM_CHANNELS-1:0] gain_written_r;
 
   // ==========================================================================
   // APB setup phase: decode, static checks and read data
   // ==========================================================================
 
-  logic                                      setup;
-  logic                                      access;
-  logic          [                 CH_W-1:0] addr_ch;
-  logic                                      addr_ch_ok;
-  glj_ctrl_sel_e                             sel;
-  logic                                      cmd_start_at;
-  logic                                      cmd_start_acq;
-  logic                                      cmd_stop;
-  logic                                      static_error;
-  logic          [           APB_DATA_W-1:0] read_data;
-  logic                                      table_wait;
-  logic                                      cfg_read;
-  logic                                      gain_read;
+  logic                                         setup;
+  logic                                         access;
+  logic             [                 CH_W-1:0] addr_ch;
+  logic                                         addr_ch_ok;
+  glj_ctrl_sel_e                                sel;
+  logic                                         cmd_start_at;
+  logic                                         cmd_start_acq;
+  logic                                         cmd_stop;
+  logic                                         static_error;
+  logic             [           APB_DATA_W-1:0] read_data;
+  logic                                         table_wait;
+  logic                                         cfg_read;
+  logic                                         gain_read;
 
-  glj_ctrl_sel_e                             sel_r;
-  logic          [                 CH_W-1:0] ch_r;
-  logic                                      cmd_start_at_r;
-  logic                                      cmd_start_acq_r;
-  logic                                      cmd_stop_r;
-  logic                                      static_error_r;
-  logic          [           APB_DATA_W-1:0] prdata_r;
-  logic                                      wait_r;
+  glj_ctrl_sel_e                                sel_r;
+  logic             [                 CH_W-1:0] ch_r;
+  logic                                         cmd_start_at_r;
+  logic                                         cmd_start_acq_r;
+  logic                                         cmd_stop_r;
+  logic                                         static_error_r;
+  logic             [           APB_DATA_W-1:0] prdata_r;
+  logic                                         wait_r;
+  glj_ctrl_ch_cfg_t                             table_cfg;
+  logic             [         GAIN_VALUE_W-1:0] table_gain;
+  logic                                         start_cfg_error;
+  logic             [           APB_DATA_W-1:0] table_data;
 
   assign setup      = psel && !penable;
   assign access     = psel && penable;
@@ -233,11 +237,6 @@ module glj_ctrl_regs
   // ==========================================================================
   // APB wait clock: table read data and start checks
   // ==========================================================================
-
-  glj_ctrl_ch_cfg_t                    table_cfg;
-  logic             [GAIN_VALUE_W-1:0] table_gain;
-  logic                                start_cfg_error;
-  logic             [  APB_DATA_W-1:0] table_data;
 
   assign start_cfg_error = pwrite && (sel_r == SEL_CH_COMMAND) && ((cmd_start_at_r && !cfg_valid(
       table_cfg, interval_n_r
