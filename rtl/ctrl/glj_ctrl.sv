@@ -326,19 +326,24 @@ module glj_ctrl
     check_ok_r      <= acq_startable(acq_cfg_unpack(check_cfg));
   end
 
-  glj_ram_1r1w #(
-      .DEPTH(NUM_CHANNELS),
-      .WIDTH($bits(glj_ctrl_acq_cfg_t))
-  ) u_check_table (
-      .i_clk    (i_clk),
-      .i_wr_en  (cfg_wr.valid),
-      .i_wr_addr(ROW_W'(cfg_wr.ch)),
-      .i_wr_data(acq_cfg_pack(cfg_wr.data)),
-      .i_wr_mask(acq_cfg_pack(cfg_wr.mask)),
-      .i_rd_en  (check_read),
-      .i_rd_addr(ROW_W'(reacquire_ch)),
-      .o_rd_data(check_cfg)
-  );
+  // Re-acquisition needs glj_acq, so the build without it has no table.
+  if (ACQ_EN) begin : g_check_table
+    glj_ram_1r1w #(
+        .DEPTH(NUM_CHANNELS),
+        .WIDTH($bits(glj_ctrl_acq_cfg_t))
+    ) u_check_table (
+        .i_clk    (i_clk),
+        .i_wr_en  (cfg_wr.valid),
+        .i_wr_addr(ROW_W'(cfg_wr.ch)),
+        .i_wr_data(acq_cfg_pack(cfg_wr.data)),
+        .i_wr_mask(acq_cfg_pack(cfg_wr.mask)),
+        .i_rd_en  (check_read),
+        .i_rd_addr(ROW_W'(reacquire_ch)),
+        .o_rd_data(check_cfg)
+    );
+  end else begin : g_no_check_table
+    assign check_cfg = '0;
+  end
 
   assign check_live = check_valid_r && reacquire_r[check_ch_r];
   assign reacquire_fire = check_live && check_ok_r;
@@ -505,7 +510,6 @@ module glj_ctrl
   logic [NUM_CHANNELS-1:0] starting;
   logic                    load_start_valid;
   logic [        CH_W-1:0] load_start_ch;
-  logic                    load_start_acq;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -515,7 +519,6 @@ module glj_ctrl
 
   assign load_start_valid = start_accept || start_acq_accept || reacquire_fire;
   assign load_start_ch    = reacquire_fire ? check_ch_r : ch_r;
-  assign load_start_acq   = start_acq_accept || reacquire_fire;
 
   glj_ctrl_load #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -524,7 +527,7 @@ module glj_ctrl
       .i_rst_n         (i_rst_n),
       .i_start_valid   (load_start_valid),
       .i_start_ch      (load_start_ch),
-      .i_start_acq     (load_start_acq),
+      .i_acquiring     (acquiring),
       .i_handoff_offer (handoff_offer),
       .i_handoff_early (handoff_early),
       .i_handoff_valid (handoff_valid),

@@ -13,7 +13,7 @@ module glj_ctrl_load
     input  logic                                 i_rst_n,
     input  logic                                 i_start_valid,
     input  logic              [        CH_W-1:0] i_start_ch,
-    input  logic                                 i_start_acq,
+    input  logic              [NUM_CHANNELS-1:0] i_acquiring,
     input  logic                                 i_handoff_offer,
     input  logic                                 i_handoff_early,
     input  logic                                 i_handoff_valid,
@@ -45,7 +45,6 @@ module glj_ctrl_load
   glj_ctrl_queue_marks_t                     marks_r;
   glj_ctrl_queue_marks_t                     marks_nxt;
   logic                  [ MAX_CHANNELS-1:0] active;
-  logic                  [ NUM_CHANNELS-1:0] acq_r;
 
   logic                                      queue_push;
   logic                                      queue_pop;
@@ -107,12 +106,6 @@ module glj_ctrl_load
       marks_r <= '0;
     end else begin
       marks_r <= marks_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_start_valid) begin
-      acq_r[i_start_ch] <= i_start_acq;
     end
   end
 
@@ -200,7 +193,9 @@ module glj_ctrl_load
   assign engine_free = !req_pending_r && !inflight_r;
   assign issue_ch = i_handoff_offer ? i_handoff.ch : queue_head;
   assign issue_gen = i_handoff_offer ? i_handoff.gen : i_gen[queue_head];
-  assign issue_acq = !i_handoff_offer && acq_r[queue_head];
+  // A queued start of a channel in the acquire state is its acquisition
+  // start, because a start is accepted only from idle or lost.
+  assign issue_acq = !i_handoff_offer && i_acquiring[queue_head];
 
   // A handoff starts at the index and code phase found by the search, and an
   // acquisition start at code phase 0.

@@ -219,10 +219,6 @@ package glj_ctrl_pkg;
   endfunction
 
   // Reads that go through a RAM table and take one wait state
-  function automatic logic sel_table_read(glj_ctrl_sel_e sel);
-    return sel_channel_cfg(sel) || (sel == SEL_CH_AGC_GAIN);
-  endfunction
-
   // ==========================================================================
   // Start checks and first chip
   // ==========================================================================
