@@ -107,7 +107,8 @@ class glj_model_agc;
       integrator_io = integrator_io + real'(block.ki) * block.error / AGC_KI_SCALE;
       integrator_io =
           clamp(integrator_io, -AGC_INTEGRATOR_LIMIT, AGC_INTEGRATOR_LIMIT - 1.0 / AGC_KI_SCALE);
-      result = gain_in + real'(block.kp) * block.error / AGC_KP_SCALE + integrator_io;
+      result = gain_in + $floor(real'(block.kp) * block.error / AGC_KP_SCALE) +
+          $floor(integrator_io);
     end
     return clamp(result, real'(block.gain_min), real'(block.gain_max));
   endfunction

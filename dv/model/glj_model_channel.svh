@@ -109,11 +109,19 @@ class glj_model_channel;
   real unwrap_a;
   real unwrap_w;
   real dll_integrator;
-  real fll_drift;
-  real fll_value;
+  longint fll_drift;
+  longint fll_value;
   real rate_table[longint];
   real fll_table[longint];
   real rate_now;
+
+  // Bound of the design's FLL correction against the model's
+  int unsigned spread_sources;
+  glj_model_spread spread_drift;
+  glj_model_spread spread_value;
+  glj_model_spread spread_now;
+  glj_model_spread spread_interval;
+  glj_model_spread spread_table[longint];
 
   // Track bookkeeping
   bit track_decided;
@@ -545,14 +553,21 @@ class glj_model_channel;
     unwrap_a = 0.0;
     unwrap_w = 0.0;
     dll_integrator = 0.0;
-    fll_drift = 0.0;
-    fll_value = 0.0;
+    fll_drift = 0;
+    fll_value = 0;
     rate_table.delete();
     fll_table.delete();
     rate_now = 0.0;
     track_decided = 0;
     track_first = 0;
     clear_interval();
+
+    spread_sources = 0;
+    spread_drift = new();
+    spread_value = new();
+    spread_now = new();
+    spread_interval = new();
+    spread_table.delete();
   endfunction
 
   function void clear_segment();
@@ -684,6 +699,7 @@ class glj_model_channel;
       if (!(state == ST_PULLIN || state == ST_TRACK)) return;
       if (fll_table.exists(longint'(segment) - 1)) begin
         fll_now = fll_table[longint'(segment)-1];
+        spread_now = spread_table[longint'(segment)-1];
       end
     end
 
@@ -710,6 +726,7 @@ class glj_model_channel;
     real err;
     bit good;
     bit in_track;
+    glj_model_spread err_spread;
     longint seg;
     int unsigned last_index;
     glj_exp_record rec;
@@ -786,10 +803,14 @@ class glj_model_channel;
         note_close_call($sformatf("segment %0d frequency error at half a turn", seg));
       end
       if (fll_en) begin
-        fll_drift = fll_drift + real'(loop.fll_ki_pullin) * err / 16777216.0;
-        fll_value = clamp(fll_value + real'(loop.fll_kp_pullin) * err / 65536.0 + fll_drift,
-                          -FLL_LIMIT, FLL_LIMIT);
-        fll_table[seg+1] = fll_value;
+        fll_update(loop.fll_kp_pullin, loop.fll_ki_pullin, err);
+        fll_table[seg+1] = real'(fll_value);
+        if (seg != 0) begin
+          err_spread = new();
+          err_spread.add_term(spread_sources++, PULLIN_ERROR_SPREAD);
+          spread_update(loop.fll_kp_pullin, loop.fll_ki_pullin, err_spread);
+        end
+        spread_table[seg+1] = spread_value.copy();
       end
     end
     last_angle = angle;
@@ -797,6 +818,7 @@ class glj_model_channel;
     if (in_track) begin
       if ((seg - track_first) % longint'(loop.interval_n) == 0) begin
         interval_fll = fll_now;
+        spread_interval = spread_now;
       end
       seg_phase.push_back(phase);
       seg_prompt.push_back(mag_prompt);
@@ -865,6 +887,7 @@ class glj_model_channel;
     longint ref_floor;
     real phase_rec;
     real err;
+    glj_model_spread err_spread;
 
     n = int'(loop.interval_n);
     m = n / 2;
@@ -880,7 +903,7 @@ class glj_model_channel;
       sum_coherent += seg_coherent[j];
       sum_power += seg_power[j];
       mean_time += seg_time[j] / real'(n);
-      sum_mag += seg_prompt[j];
+      sum_mag += $floor(seg_prompt[j] + 0.5);
     end
 
     // Regression slope and residual frequency
@@ -906,11 +929,11 @@ class glj_model_channel;
     rec.code_lock = lock_count > 0;
     rec.freq_lock = abs_real(residual_freq) < real'(loop.freq_lock_threshold);
     rec.freq_lock_care = abs_real(abs_real(residual_freq) - real'(loop.freq_lock_threshold)) >
-        freq_tolerance(n);
-    rec.prompt_mag = sum_mag / real'(n);
+        freq_tolerance(n) + spread_interval.bound();
+    rec.prompt_mag = $floor(sum_mag / real'(n));
     rec.ref_index = start_index + 32'(ref_floor);
     rec.ref_time = seg_time[m] - real'(ref_floor);
-    rec.freq = (real'(cfg.nco_freq) + interval_fll + residual_freq) * REC_FREQ_SCALE;
+    rec.freq = record_freq(cfg.nco_freq, interval_fll, residual_freq);
     rec.period = cfg.period;
     rec.code_phase = mod_real(phase_rec, real'(cfg.period));
     rec.rho = rho;
@@ -918,12 +941,32 @@ class glj_model_channel;
 
     // FLL from the interval
     if (fll_en) begin
-      err = residual_freq;
-      fll_drift = fll_drift + real'(loop.fll_ki_track) * err / 16777216.0;
-      fll_value = clamp(fll_value + real'(loop.fll_kp_track) * err / 65536.0 + fll_drift,
-                        -FLL_LIMIT, FLL_LIMIT);
-      fll_table[seg+longint'(loop.interval_n)] = fll_value;
+      err = clamp($floor(residual_freq + 0.5), -FLL_TRACK_ERROR_LIMIT, FLL_TRACK_ERROR_LIMIT);
+      fll_update(loop.fll_kp_track, loop.fll_ki_track, err);
+      fll_table[seg+longint'(loop.interval_n)] = real'(fll_value);
+
+      // The design's error is its residual, which differs by the correction in force
+      err_spread = new();
+      err_spread.add(spread_interval, -1.0);
+      err_spread.add_term(spread_sources++, freq_tolerance(n) + 1.0);
+      spread_update(loop.fll_kp_track, loop.fll_ki_track, err_spread);
+      spread_table[seg+longint'(loop.interval_n)] = spread_value.copy();
     end
     return rec;
+  endfunction
+
+  // Each floor may differ by one unit when its arguments differ
+  function void spread_update(int unsigned kp, int unsigned ki, glj_model_spread err_spread);
+    spread_drift.add(err_spread, real'(ki) / 16777216.0);
+    spread_drift.add_term(spread_sources++, 1.0);
+    spread_value.add(err_spread, real'(kp) / 65536.0);
+    spread_value.add_term(spread_sources++, 1.0);
+    spread_value.add(spread_drift, 1.0);
+  endfunction
+
+  // FLL in the fixed point of the specification, R and C in NCO units
+  function void fll_update(int unsigned kp, int unsigned ki, real err);
+    fll_drift = saturate32(fll_drift + longint'($floor(real'(ki) * err / 16777216.0)));
+    fll_value = saturate32(fll_value + longint'($floor(real'(kp) * err / 65536.0)) + fll_drift);
   endfunction
 endclass

@@ -117,7 +117,10 @@ localparam real NCO_PER_TURN_PER_SEGMENT = 8388608.0;
 localparam real MAG_UNIT = 2048.0;
 localparam real MAG_MAX = 65535.0;
 localparam real RATE_LIMIT = 0.125;
-localparam real FLL_LIMIT = 2147483648.0;
+localparam longint FLL_MIN = -64'sd2147483648;
+localparam longint FLL_MAX = 64'sd2147483647;
+localparam real FLL_TRACK_ERROR_LIMIT = 8388607.0;
+localparam real REC_FREQ_WRAP = 1099511627776.0;
 localparam real REC_FREQ_SCALE = 256.0;
 localparam real PHASE_SCALE = 65536.0;
 localparam real HALF_BAND[4] = '{39739.0, -8869.0, 2222.0, -324.0};
@@ -289,6 +292,22 @@ function automatic real mod_real(real x, real m);
   return result;
 endfunction
 
+function automatic longint saturate32(longint value);
+  if (value < FLL_MIN) return FLL_MIN;
+  if (value > FLL_MAX) return FLL_MAX;
+  return value;
+endfunction
+
+// Record frequency in 2^-40 cycle per sample: the NCO word in force modulo
+// 2^32, plus F, modulo 2^40 as a signed field
+function automatic real record_freq(int nco_freq, real correction, real residual);
+  real word;
+  real freq;
+  word = real'(int'(longint'(nco_freq) + longint'(correction)));
+  freq = (word + residual) * REC_FREQ_SCALE;
+  return freq - REC_FREQ_WRAP * $floor(freq / REC_FREQ_WRAP + 0.5);
+endfunction
+
 function automatic int sign_extend16(int unsigned value);
   return int'(signed'(16'(value)));
 endfunction
@@ -313,6 +332,39 @@ endfunction
 function automatic real freq_tolerance(int n);
   return ANGLE_TOLERANCE * weight_sum(n) * NCO_PER_TURN_PER_SEGMENT + FREQ_FLOOR;
 endfunction
+
+// Difference of two pull-in errors whose angles each carry the angle tolerance
+localparam real PULLIN_ERROR_SPREAD = 2.0 * ANGLE_TOLERANCE * NCO_PER_TURN_PER_SEGMENT;
+
+// Linear bound of a difference, one coefficient per independent source of
+// magnitude at most one
+class glj_model_spread;
+  real coefficients[$];
+
+  function glj_model_spread copy();
+    copy = new();
+    copy.coefficients = coefficients;
+  endfunction
+
+  function void add(glj_model_spread other, real scale);
+    foreach (other.coefficients[k]) begin
+      while (coefficients.size() <= k) coefficients.push_back(0.0);
+      coefficients[k] += scale * other.coefficients[k];
+    end
+  endfunction
+
+  function void add_term(int unsigned source, real size);
+    while (coefficients.size() <= int'(source)) coefficients.push_back(0.0);
+    coefficients[source] += size;
+  endfunction
+
+  function real bound();
+    real sum;
+    sum = 0.0;
+    foreach (coefficients[k]) sum += abs_real(coefficients[k]);
+    return sum;
+  endfunction
+endclass
 
 // Distance on a circle of the given period
 function automatic real circular_distance(real a, real b, real period);
