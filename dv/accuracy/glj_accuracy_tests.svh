@@ -61,6 +61,9 @@ class glj_acc_tests extends glj_top_tests;
   localparam real AGC_LEVEL_SPREAD_DB = 5.0;
   localparam int unsigned AGC_INTERVAL_N = 32;
 
+  // Segments logged because one LSB of their early or late magnitude moves D by over 1/32
+  localparam real SMALL_MAGNITUDE_SUM = 64.0;
+
   // Recommended AGC_KP for block lengths 2^7 to 2^10, AGC_KI zero
   localparam int unsigned AGC_KP_BY_BLOCK[4] = '{64, 96, 192, 256};
 
@@ -215,7 +218,7 @@ class glj_acc_tests extends glj_top_tests;
       place_phase(ch, START_LEAD, real'(settings.period) - WRAP_LAST_CHIP);
       trial_settings[ch] = channelizer.settings(ch);
     end
-    if (kind == "unwrap") begin
+    if (kind == "unwrap" || kind == "uc4") begin
       model.chan[ch].trace = 1;
       model.chan[ch].trace_log.delete();
     end
@@ -511,6 +514,15 @@ class glj_acc_tests extends glj_top_tests;
                 ch, capture.seen[ch][k].interval, capture.seen[ch][k].ref_index,
                 capture.seen[ch][k].code_lock, capture.seen[ch][k].freq_lock,
                 capture.seen[ch][k].prompt_mag);
+    end
+    foreach (model.chan[ch].trace_log[k]) begin
+      if (model.chan[ch].trace_log[k].mag_early + model.chan[ch].trace_log[k].mag_late >=
+          SMALL_MAGNITUDE_SUM)
+        continue;
+      $fdisplay(log_file, "seg ch=%0d segment=%0d last=%0d early=%.3f prompt=%.3f late=%.3f", ch,
+                model.chan[ch].trace_log[k].segment, model.chan[ch].trace_log[k].last_index,
+                model.chan[ch].trace_log[k].mag_early, model.chan[ch].trace_log[k].mag_prompt,
+                model.chan[ch].trace_log[k].mag_late);
     end
     foreach (channelizer.channels[ch].applied_gains[k]) begin
       $fdisplay(log_file, "gain ch=%0d index=%0d db=%.6f", ch,
