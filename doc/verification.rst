@@ -199,9 +199,8 @@ arithmetic.
    * - Field
      - Tolerance
    * - Frequency
-     - 4.0e-5 turn times the sum of the regression weights' magnitudes,
-       times 2^23, plus 2 NCO units (270 NCO units or 0.48 Hz for N = 4,
-       8.7 NCO units for N = 150)
+     - T_N of section 3.2 (270 NCO units or 0.48 Hz for N = 4, 33.5 for
+       N = 32, 8.7 for N = 150)
    * - Code phase
      - 1/512 chip on the circle of the period
    * - Mean prompt magnitude
@@ -211,23 +210,16 @@ arithmetic.
        within 1e-3 sample of an integer, and the code phase is then compared
        half a chip away.
    * - Frequency lock flag
-     - Exact, unless the residual lies within the frequency tolerance of
-       ``FREQ_LOCK_THRESHOLD``
+     - Exact, unless the residual lies within T_N + B_k of
+       ``FREQ_LOCK_THRESHOLD`` (section 3.2)
    * - Saturation flag
      - Zero, checked while every input component of the interval stays
        below 16,384
    * - Reserved bits
      - Zero
 
-The phase error per segment is the CORDIC's 2 LSB of a 16-bit turn
-(3.05e-5 turn) plus 1e-5 turn for the NCO at 90 dBc SFDR and the interpolator
-rounding. The regression takes the phases with weights
-12 (j - (N-1)/2) / (N (N^2 - 1)), so their magnitudes bound the slope error.
-The FLL correction of the design differs from the model's after the first
-update, but the residual F measures the difference exactly, so the record
-frequency f_base + C + F does not carry it. The same holds for the code phase,
-whose coherent residual absorbs the difference of the DLL timing to first
-order. The code phase tolerance is the 1/1024 chip resolution of the
+The coherent residual absorbs a difference of the DLL timing to first
+order, so the code phase tolerance is the 1/1024 chip resolution of the
 coherent residual plus the same again for the remaining timing difference.
 
 A decision taken within the magnitude tolerance of ``LOCK_THRESHOLD``, an
@@ -248,7 +240,63 @@ an error. Under backpressure a record that the record FIFO dropped is skipped
 and counted, and ``REC_DROPPED`` must equal the count. After the drain every
 predicted record must have been seen.
 
-3.2 Gain words
+3.2 Frequency
+-------------
+
+The model follows every rounding that the specification fixes. These are the
+discriminator and the DLL of its section 7.3, the FLL updates, the track
+error and the record frequency of sections 7.4 and 7.5, the mean prompt
+magnitude, and the floors of the AGC loop in section 8.1. A record of the
+design can then differ from the model's only through the accuracy that the
+specification grants to the angle and the magnitudes (section 7.1) and to the
+NCO.
+
+Each segment phase of the design lies within 4.0e-5 turn of the model's,
+which is the CORDIC's 2 LSB of a 16-bit turn (3.05e-5 turn) plus 1e-5 turn
+for the NCO at 90 dBc SFDR and the interpolator rounding. The slope is a sum
+of the phases with weights w_j = 12 (j - (N-1)/2) / (N (N^2 - 1)), so the
+residual F differs by at most
+
+   T_N = 4.0e-5 · 2^23 · sum_j \|w_j\| + 2   NCO units,
+
+where the 2 units cover the rounding of F and of the regression sums.
+
+The FLL correction C in force also differs, because every pull-in error
+carries the angle accuracy and a floor can then fall the other way. F
+measures that difference exactly, so the record frequency f_base + C + F does
+not carry it. The frequency lock flag does, because it compares F alone with
+``FREQ_LOCK_THRESHOLD``. The model therefore runs the FLL of section 7.4 of
+the specification a second time on the differences, with these terms:
+
+* Each pull-in error differs by at most twice the phase accuracy,
+  8.0e-5 turn or 671 NCO units.
+* Each track error differs by the difference of the correction in force,
+  with its sign, plus at most T_N + 1 (the 1 for the rounding of F).
+* Each floor differs by at most one unit more than its argument, and the
+  saturation never widens a difference.
+
+The difference of C is kept as a linear sum of these independent terms, and
+the sum of the magnitudes of its coefficients is the bound B_k for interval
+k. With the reset gains, a pull-in of 32 segments and N = 32, B_k is
+1,908 NCO units over the first two intervals and stays below 1,010 from the
+third on. With FLL_EN = 0 it is zero.
+
+T_N leaves out the 1 LSB by which the magnitudes may differ from the exact
+ones rounded to nearest (section 7.1 of the specification), because that
+allowance cannot be bounded usefully. One LSB on \|E_j\| or \|L_j\| moves
+D_j by up to 2 / (\|E_j\| + \|L_j\|), and the DLL then moves the chip times
+of every later segment by DLL_KP · 2^-13 sample per unit of D, and further
+through its integrator. At -17 dB and the AGC setpoint, where
+\|E_j\| + \|L_j\| is about 280, a single such segment moves the chip times
+by 8.9e-4 sample with the reset gains. The RRC-shaped noise then moves every
+later segment phase by about 3.9e-5 turn RMS, which is the whole phase term
+of T_N. The comparison therefore assumes that the design's 16-bit magnitudes
+are the exact ones rounded to nearest. A segment that the design rounds the
+other way can move the following records beyond T_N, most of all after a
+level step down, where the magnitudes fall to a few LSB until the AGC has
+corrected the gain.
+
+3.3 Gain words
 --------------
 
 Every gain word is matched to a block of its channel. A word whose index is
