@@ -548,6 +548,12 @@ AGC_BLOCK_LOG2 = 8.
      - 256
      - 0
 
+With these gains, blocks of 128 and 256 samples bring the level to within
+0.25 dB of the setpoint in less than 500 µs after a 30 dB step (340 and
+357 µs measured at an Ec/N0 of -17 dB). Blocks of 512 and 1,024 samples take
+longer (523 and 723 µs), because each correction lands a block plus 256
+samples after the previous one.
+
 The level is rounded half up to an integer 1/64 dB, and a block sum of zero
 is taken as one. The step test and the attack use the rounded level. J is
 kept to 2^-16 of the gain unit, so its fraction carries from block to block, and is
