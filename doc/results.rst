@@ -27,17 +27,7 @@ release (DLL_KP 1,024, DLL_KI 4,096), written by the testbench
 values, and the AGC figures with the gains of section 8.1 of the
 specification. Every run also checks each record against the model with the
 tolerances of the verification plan. Every run below was clean except two of
-the four ``uc4`` runs, which were clean with the earlier DLL gains of 256
-and 200 and, with the reset gains of this release, each show one or two track
-records whose frequency differs from the model's (for example block length
-1,024, channel 13, interval 1: -142,639,958 against -142,639,411.7). The
-settling and steady-error figures of ``uc4`` are the same with both gains.
-Those differences trace to the verification side: the model's FLL runs in
-floating point where section 7.4 of the specification fixes the rounding,
-which flips one frequency-lock flag, and the frequency tolerance leaves out
-the one-LSB magnitude difference of section 7.1, which the faster DLL turns
-into different chip times right after a -30 dB step (36 and 39 NCO units
-against 33.5).
+the four ``uc4`` runs, which are described in section 1.1.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -102,6 +92,47 @@ against 33.5).
 
 Use case 3 (acquisition) is measured by its own runs (section 6). Use case 5
 belongs to the top-level tests.
+
+1.1 Use case 4 against the model
+--------------------------------
+
+The ``uc4`` runs were clean with the earlier DLL gains of 256 and 200. With
+the reset gains of this release and a model whose FLL ran in floating point,
+the runs with blocks of 128 and 1,024 samples showed a frequency lock flag
+that differed (block length 1,024, channel 13, interval 1) and two track
+records whose frequency differed by more than T_N. The model now follows the
+fixed point of section 7.4 of the specification, and the lock flag agrees.
+The two frequencies still differ, and they are listed below (seed 1,
+N = 32, T_N = 33.5 NCO units, frequencies in 2^-40 cycle per sample).
+
+.. list-table:: Use case 4 records beyond the frequency tolerance
+   :header-rows: 1
+
+   * - Run, channel, interval
+     - Expected (model)
+     - Seen (design)
+     - Difference
+   * - Block length 128, channel 14, interval 6, ``S_ref`` 124,648
+     - -268,384,137.8
+     - -268,374,270
+     - 38.5 NCO units
+   * - Block length 1,024, channel 21, interval 5, ``S_ref`` 109,304
+     - -29,244,230.7
+     - -29,234,982
+     - 36.1 NCO units
+
+Both intervals follow the step down by 30 dB at index 101,000. Interval 5
+of channel 21 starts 112 samples after it and interval 6 of channel 14 about
+15,500 samples after it. In runs of the same draws alone, the segments that
+end just after the step measure \|E\| + \|L\| of 5.0 and 16.9 (channel 21)
+and 16.7 (channel 14). There 1 LSB moves D by up to 0.4 and 0.12, and the
+chip times of the later segments by up to 0.05 and 0.015 sample. The
+differences are therefore of the kind that the magnitude accuracy of 1 LSB
+in section 7.1 of the specification permits and that T_N does not cover
+(verification plan, section 3.2). Neither the specification nor the model
+shows a fault of the design. The other 894 records of the four runs agree,
+with the worst frequency difference at 15.0 and 18.0 NCO units for blocks of
+256 and 512 samples.
 
 2. Conditions
 =============
