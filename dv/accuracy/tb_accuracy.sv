@@ -15,80 +15,16 @@ module tb_accuracy #(
   import glj_top_tb_pkg::*;
   import glj_accuracy_pkg::*;
 
-  localparam realtime HALF_PERIOD = 1.302ns;
   localparam int unsigned DEFAULT_BUDGET = 20_000_000;
 
-  logic clk;
+  glj_top_if bench ();
 
-  glj_top_if bus (.i_clk(clk));
-
-  glj_axis_if #(
-      .DATA_WIDTH(32),
-      .USER_WIDTH(5),
-      .TB_SOURCE (1'b1)
-  ) sample_if (
-      .i_clk  (clk),
-      .i_rst_n(bus.i_rst_n)
-  );
-
-  glj_axis_if #(
-      .DATA_WIDTH(32),
-      .USER_WIDTH(5),
-      .TB_SOURCE (1'b0)
-  ) gain_if (
-      .i_clk  (clk),
-      .i_rst_n(bus.i_rst_n)
-  );
-
-  glj_axis_if #(
-      .DATA_WIDTH(128),
-      .USER_WIDTH(1),
-      .TB_SOURCE (1'b0)
-  ) rec_if (
-      .i_clk  (clk),
-      .i_rst_n(bus.i_rst_n)
-  );
-
-  assign gain_if.tlast = 1'b1;
-  assign rec_if.tuser  = 1'b0;
-
-  // ==========================================================================
-  // Clock and design
-  // ==========================================================================
-
-  initial clk = 1'b0;
-  always #(HALF_PERIOD) clk = ~clk;
-
-  glj_top #(
+  glj_top_dut #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .ACQ_EN(ACQ_EN),
       .FLL_EN(FLL_EN)
   ) dut (
-      .i_clk(clk),
-      .i_rst_n(bus.i_rst_n),
-      .s_axis_sample_tvalid(sample_if.tvalid),
-      .s_axis_sample_tready(sample_if.tready),
-      .s_axis_sample_tdata(sample_if.tdata),
-      .s_axis_sample_tuser(sample_if.tuser),
-      .m_axis_gain_tvalid(gain_if.tvalid),
-      .m_axis_gain_tready(gain_if.tready),
-      .m_axis_gain_tdata(gain_if.tdata),
-      .m_axis_gain_tuser(gain_if.tuser),
-      .m_axis_rec_tvalid(rec_if.tvalid),
-      .m_axis_rec_tready(rec_if.tready),
-      .m_axis_rec_tdata(rec_if.tdata),
-      .m_axis_rec_tlast(rec_if.tlast),
-      .paddr(bus.paddr),
-      .psel(bus.psel),
-      .penable(bus.penable),
-      .pwrite(bus.pwrite),
-      .pwdata(bus.pwdata),
-      .pstrb(bus.pstrb),
-      .pprot(bus.pprot),
-      .prdata(bus.prdata),
-      .pready(bus.pready),
-      .pslverr(bus.pslverr),
-      .o_irq(bus.o_irq)
+      .bench(bench)
   );
 
   // ==========================================================================
@@ -96,76 +32,34 @@ module tb_accuracy #(
   // ==========================================================================
 
   initial begin
-    string test;
-    string name;
-    string log_path;
-    string reason;
-    int unsigned seed;
-    int unsigned budget;
-    glj_model model;
     glj_top_env env;
     glj_acc_capture capture;
     glj_acc_tests tests;
+    string reason;
 
-    if (!$value$plusargs("test=%s", test)) test = "uc1";
-    if (!$value$plusargs("testname=%s", name)) name = test;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("cycles=%d", budget)) budget = DEFAULT_BUDGET;
-    if (!$value$plusargs("log=%s", log_path)) log_path = {name, ".log"};
-    void'($urandom(seed));
+    env = new(bench, NUM_CHANNELS, ACQ_EN, FLL_EN, "uc1", DEFAULT_BUDGET);
+    capture = new(bench.rec_if, env.model);
+    tests = new(env, capture, env.seed);
 
-    bus.i_rst_n = 1'b0;
-    bus.psel = 1'b0;
-    bus.penable = 1'b0;
-    bus.pwrite = 1'b0;
-    bus.paddr = '0;
-    bus.pwdata = '0;
-    bus.pstrb = '0;
-    bus.pprot = '0;
-
-    model = new(NUM_CHANNELS, ACQ_EN, FLL_EN);
-    env = new(bus, sample_if, gain_if, rec_if, model, seed);
-    capture = new(rec_if, model);
-    tests = new(env, capture, seed);
-
+    // The capture runs after the clocked process on every edge
+    env.launch();
     fork
-      env.run();
       capture.run();
-      begin
-        repeat (budget) @(posedge clk);
-        $display("FAIL %s: watchdog after %0d clocks, seed %0d", name, budget, seed);
-        $finish;
-      end
     join_none
-
-    env.reset(8);
-    tests.run_accuracy(test, log_path);
+    env.reset(env.RESET_CLOCKS);
+    tests.run_accuracy(env.test, env.log_path);
 
     // Result
-    reason = "";
-    if (env.sb.errors > 0) reason = env.sb.first_error;
-    else if (env.apb_errors > 0) reason = env.first_apb_error;
-    else if (tests.errors.size() > 0) reason = tests.errors[0];
+    reason = env.failure();
+    if (reason == "" && tests.errors.size() > 0) reason = tests.errors[0];
     $display(
         "%s: %0d clocks, %0d samples, %0d track records, %0d trials done, %0d lost, %0d timed out",
-        name, env.cycles, env.accepted, env.sb.track_matched, tests.completed, tests.lost_trials,
-        tests.timeouts);
-    $display("%s: worst against the model: frequency %0.2f NCO units, code phase %0.6f chip", name,
-             env.sb.worst_freq / REC_FREQ_SCALE, env.sb.worst_phase);
-    foreach (model.chan[ch]) begin
-      foreach (model.chan[ch].close_call_log[k]) begin
-        $display("%s: decision near a threshold, %s", name, model.chan[ch].close_call_log[k]);
-      end
-    end
-    if (reason == "") $display("PASS %s", name);
-    else
-      $display(
-          "FAIL %s: %s (%0d scoreboard, %0d APB errors)",
-          name,
-          reason,
-          env.sb.errors,
-          env.apb_errors
-      );
+        env.name, env.cycles, env.accepted, env.sb.track_matched, tests.completed,
+        tests.lost_trials, tests.timeouts);
+    $display("%s: worst against the model: frequency %0.2f NCO units, code phase %0.6f chip",
+             env.name, env.sb.worst_freq / REC_FREQ_SCALE, env.sb.worst_phase);
+    env.report_close_calls();
+    env.report(reason);
     $finish;
   end
 

@@ -1,6 +1,6 @@
 // ============================================================================
 // glj_top_env.svh
-// Streams, APB driver, reset and model hooks of the top testbench
+// Shared environment of the glj_top testbenches
 // ============================================================================
 
 class glj_apb_req;
@@ -34,12 +34,19 @@ class glj_top_env;
   // Clocks by which a register read or a gain word may lag the accepted samples
   localparam int unsigned INDEX_LAG = 8;
   localparam int ACCEPT_HISTORY = 64;
+  localparam int unsigned RESET_CLOCKS = 8;
 
   virtual glj_top_if vif;
   glj_source_vif sample_vif;
   glj_model model;
   glj_top_scoreboard sb;
+
+  // Run settings from the plusargs
+  string test;
+  string name;
+  string log_path;
   int unsigned seed;
+  int unsigned budget;
 
   // Channelizer, sample driver and acceptors
   glj_channelizer channelizer;
@@ -79,6 +86,7 @@ class glj_top_env;
   glj_apb_req apb_now;
   int apb_phase;
   int unsigned apb_wait;
+  int unsigned apb_timeouts;
   bit apb_trace;
 
   // Reset
@@ -98,23 +106,40 @@ class glj_top_env;
   bit release_gain_valid;
   bit release_gain_ready;
 
-  function new(virtual glj_top_if control_if, glj_source_vif samples, glj_sink_vif gains,
-               glj_record_vif records, glj_model reference_model, int unsigned run_seed);
-    vif = control_if;
-    sample_vif = samples;
-    model = reference_model;
-    seed = run_seed;
-    sb = new(reference_model, run_seed);
+  function new(virtual glj_top_if bench, int num_channels, bit acq_en, bit fll_en,
+               string default_test, int unsigned default_budget);
+    if (!$value$plusargs("test=%s", test)) test = default_test;
+    if (!$value$plusargs("testname=%s", name)) name = test;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", budget)) budget = default_budget;
+    if (!$value$plusargs("log=%s", log_path)) log_path = {name, ".log"};
+    void'($urandom(seed));
+
+    // Reset asserted and APB idle from time zero
+    vif = bench;
+    vif.i_rst_n = 1'b0;
+    vif.psel = 1'b0;
+    vif.penable = 1'b0;
+    vif.pwrite = 1'b0;
+    vif.paddr = '0;
+    vif.pwdata = '0;
+    vif.pstrb = '0;
+    vif.pprot = '0;
+
+    model = new(num_channels, acq_en, fll_en);
+    sample_vif = bench.sample_if;
+    sb = new(model, seed);
     channelizer = new();
-    interleaver = new(ORDER_ROUND_ROBIN, 1.0, 64'(run_seed), 1);
-    gain_ready = new(READY_ALWAYS, 64'(run_seed) + 1);
-    rec_ready = new(READY_ALWAYS, 64'(run_seed) + 2);
-    driver = new(samples, channelizer, interleaver);
+    interleaver = new(ORDER_ROUND_ROBIN, 1.0, 64'(seed), 1);
+    gain_ready = new(READY_ALWAYS, 64'(seed) + 1);
+    rec_ready = new(READY_ALWAYS, 64'(seed) + 2);
+    driver = new(bench.sample_if, channelizer, interleaver);
     driver.enable = 0;
-    gain_acceptor = new(gains, channelizer, gain_ready);
-    rec_acceptor = new(records, rec_ready);
+    gain_acceptor = new(bench.gain_if, channelizer, gain_ready);
+    rec_acceptor = new(bench.rec_if, rec_ready);
     cycles = 0;
     apb_errors = 0;
+    apb_timeouts = 0;
     first_apb_error = "";
     accepted = 0;
     rec_count = 0;
@@ -402,6 +427,20 @@ class glj_top_env;
     pokes++;
   endfunction
 
+  // Ends an access that saw no PREADY within the limit. The test then fails on
+  // the APB error instead of hanging.
+  function void apb_abandon();
+    apb_timeouts++;
+    apb_fail($sformatf("no PREADY on 0x%03x after %0d wait states", apb_now.addr, apb_wait - 1));
+    apb_now.error = 1;
+    apb_now.done = 1;
+    apb_now.done_cycle = cycles;
+    apb_now = null;
+    apb_phase = 0;
+    vif.psel <= 1'b0;
+    vif.penable <= 1'b0;
+  endfunction
+
   function void drive_apb(bit rst_seen);
     if (reset_poke && reset_left > 0) begin
       poke_in_reset();
@@ -421,7 +460,7 @@ class glj_top_env;
           vif.penable <= 1'b0;
         end else begin
           apb_wait++;
-          if (apb_wait == 2) apb_fail($sformatf("wait state on 0x%03x", apb_now.addr));
+          if (apb_wait > vif.APB_WAIT_LIMIT) apb_abandon();
         end
       end
       1: begin
@@ -530,4 +569,65 @@ class glj_top_env;
   task resume_input();
     driver.enable = 1;
   endtask
+
+  // ==========================================================================
+  // Run and result
+  // ==========================================================================
+
+  // A top with a monitor of its own forks it between launch and reset
+  task launch();
+    fork
+      run();
+      expire();
+    join_none
+  endtask
+
+  task start();
+    launch();
+    reset(RESET_CLOCKS);
+  endtask
+
+  task expire();
+    repeat (budget) @(posedge vif.i_clk);
+    $display("FAIL %s: watchdog after %0d clocks, seed %0d, %0d samples, %0d records", name,
+             budget, seed, accepted, rec_count);
+    $finish;
+  endtask
+
+  // First failure of the ports, the APB responses or the scoreboard
+  function string failure();
+    if (sb.errors > 0) return sb.first_error;
+    if (apb_errors > 0) return first_apb_error;
+    if (vif.assertion_failures > 0) return vif.first_assertion;
+    return "";
+  endfunction
+
+  // Port and APB protocol only, for runs whose model predictions are not checked
+  function string protocol_failure();
+    if (vif.assertion_failures > 0) return vif.first_assertion;
+    if (apb_timeouts > 0)
+      return $sformatf("seed %0d, %0d APB accesses without PREADY", seed, apb_timeouts);
+    return "";
+  endfunction
+
+  function void report_close_calls();
+    foreach (model.chan[ch]) begin
+      foreach (model.chan[ch].close_call_log[k]) begin
+        $display("%s: decision near a threshold, %s", name, model.chan[ch].close_call_log[k]);
+      end
+    end
+  endfunction
+
+  function void report(string reason);
+    if (reason == "") $display("PASS %s", name);
+    else
+      $display(
+          "FAIL %s: %s (%0d scoreboard, %0d APB, %0d assertion errors)",
+          name,
+          reason,
+          sb.errors,
+          apb_errors,
+          vif.assertion_failures
+      );
+  endfunction
 endclass

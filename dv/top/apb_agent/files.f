@@ -1,0 +1,2 @@
+rtl/pkg/glj_pkg.sv
+-f dv/top/env.f
