@@ -117,6 +117,12 @@ package glj_channelizer_pkg;
       return twin;
     endfunction
 
+    function glj_code make_code();
+      glj_code made;
+      made = new(degree, poly_i, seed_i, poly_q, seed_q, period);
+      return made;
+    endfunction
+
     function string describe();
       string text;
       text = $sformatf("deg %0d poly %h/%h seed %h/%h P %0d", degree, poly_i, poly_q, seed_i,
@@ -218,14 +224,7 @@ package glj_channelizer_pkg;
 
       settings = new_settings.copy();
       sort_level_steps(settings.level_steps);
-      code = new(
-          settings.degree,
-          settings.poly_i,
-          settings.seed_i,
-          settings.poly_q,
-          settings.seed_q,
-          settings.period
-      );
+      code = settings.make_code();
 
       // Total power sets the first ray, Ec/N0 sets the noise against it
       total_power = FULL_SCALE_POWER * 10.0 ** (settings.level_dbfs / 10.0);

@@ -232,14 +232,7 @@ module tb_channelizer;
     // Window, jumps and the truncated wrap against the stepped definition
     settings = calibration_settings(0.0, 0.0, 1);
     settings.period = 777;
-    code = new(
-        settings.degree,
-        settings.poly_i,
-        settings.seed_i,
-        settings.poly_q,
-        settings.seed_q,
-        settings.period
-    );
+    code = settings.make_code();
     reference = new(settings);
     k = -3000;
     for (int check = 0; check < CODE_CHECKS; check++) begin
