@@ -19,6 +19,12 @@ them with the ports. ``glj_top`` is known to the testbench by its ports only.
 1. Testbench
 ============
 
+The three testbenches of ``glj_top`` (``tb_top``, ``tb_accuracy`` and
+``tb_acquisition``) are built on one interface bundle and one environment
+class. A top holds only its parameters, its instance of the design, the choice
+of test and its summary lines. Everything that drives or checks a port is
+shared, so a change to it reaches every test.
+
 The testbench is built from the following parts.
 
 .. list-table:: Testbench parts
@@ -27,37 +33,61 @@ The testbench is built from the following parts.
    * - Part
      - Files
      - Function
+   * - Interface bundle
+     - ``dv/top/glj_top_if.sv``, ``dv/tb/glj_axis_if.sv``
+     - Clock, reset, APB4, interrupt, the sample, gain and record streams and
+       the port assertions
+   * - Design hook-up
+     - ``dv/top/glj_top_dut.sv``
+     - ``glj_top`` with every port connected to the bundle
+   * - Environment
+     - ``dv/top/glj_top_env.svh``
+     - Plusargs, reference model, channelizer, sample driver, gain and record
+       acceptors, APB agent, reset, watchdog and the result line. One clocked
+       loop counts samples before gain words and feeds the model.
    * - Reference model
      - ``dv/model/glj_model*.svh``, ``glj_model_pkg.sv``
      - Registers, channel states, interpolation, correlation, loops,
        interval measurement, records, the AGC of every channel and the
        gain word queue
    * - Channelizer and streams
-     - ``dv/tb/glj_channelizer*.sv``, ``glj_stim*.sv``, ``glj_axis_if.sv``
+     - ``dv/tb/glj_channelizer*.sv``, ``glj_stim*.sv``
      - Pilot signal, noise, level steps, gain application, channel order,
        sample driver and the gain and record acceptors
-   * - Environment
-     - ``dv/top/glj_top_env.svh``
-     - One clocked loop that counts samples before gain words, feeds the
-       model, drives APB and reset
    * - Scoreboard
      - ``dv/top/glj_top_scoreboard.svh``
      - Record and gain word comparison with the tolerances of section 3
-   * - Tests
-     - ``dv/top/glj_top_tests.svh``, ``glj_top_ctrl_tests.svh``,
-       ``tb_top.sv``
-     - Test cases selected by ``+test=NAME``, port assertions, watchdog
+   * - Top-level tests
+     - ``dv/top/tb_top.sv``, ``glj_top_tests.svh``, ``glj_top_ctrl_tests.svh``,
+       ``glj_top_acq_tests.svh``
+     - Test cases selected by ``+test=NAME``
+   * - Accuracy runs
+     - ``dv/accuracy/tb_accuracy.sv``, ``glj_accuracy_tests.svh``,
+       ``glj_accuracy_capture.svh``
+     - Use cases 1, 2 and 4 and the corners, with the records of design and
+       model gathered per trial
+   * - Acquisition trials
+     - ``dv/acquisition/tb_acquisition.sv``, ``glj_acquisition_trials.svh``
+     - Use case 3 trials. The model has no acquisition, so only the port
+       assertions and the APB agent can fail a run besides the trials.
 
 On every clock the environment first takes the sample accepted at the edge,
 then the gain word, then the record word, and only then draws the next sample.
 A gain word therefore always sees the channel's next sample index as the
-channelizer sees it. The port assertions check that nothing is transferred in
-reset, that ``s_axis_sample_tready`` is high outside reset, that both output
-streams hold a presented word until it is accepted, that APB has no wait
-states and that handshakes are never unknown. A watchdog ends a test with FAIL
-after ``+cycles`` clocks (3,000,000 by default). Each test prints one
-``PASS`` or ``FAIL`` line, and a failure gives the seed, the channel, the
-channel's sample index and the expected and seen values.
+channelizer sees it.
+
+The APB agent holds an access in its access phase until PREADY is sampled
+high and applies it to the model on that clock. Up to 16 wait states are
+accepted. An access still waiting after 16 is ended and counted as an APB
+error, so a missing PREADY fails the test instead of stopping it. The port assertions check that nothing is transferred in reset,
+that ``s_axis_sample_tready`` is high outside reset, that both output streams
+hold a presented word until it is accepted, that no access has more than 16
+wait states and that handshakes are never unknown.
+
+A watchdog ends a run with FAIL after ``+cycles`` clocks (3,000,000 by default
+in ``tb_top``, 20,000,000 in the accuracy and acquisition runs). Each run
+prints one ``PASS`` or ``FAIL`` line, and a failure gives the seed, the
+channel, the channel's sample index and the expected and seen values.
 
 2. Reference model
 ==================
@@ -289,6 +319,13 @@ The tests below run in ``make test`` on seed 1. Every test uses
    * - ``model``
      - none
      - Self-test of the model on clean input (section 5)
+   * - ``apb_agent``
+     - none
+     - The APB agent against a responder in place of ``glj_top``. Writes and
+       reads with every count of wait states from 0 to 16 must complete with
+       the written data and no error. An access held for 40 wait states must
+       be ended after 16 with one APB error and one assertion failure, and the
+       next access must complete normally.
    * - ``top_one_channel``
      - default
      - Register identity and access rules, one channel at 0.8 sample per
