@@ -7,6 +7,8 @@
 # Correlator SNRs are per 256-chip dump and referred to 256 Ec/N0. Offsets
 # are true code phase less the hypothesis phase, in chips.
 
+import argparse
+import concurrent.futures
 import math
 import sys
 from pathlib import Path
@@ -15,7 +17,7 @@ import numpy as np
 from scipy import integrate, special, stats
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from crb import CHIP_RATE_HZ, rc, rrc  # noqa: E402
+from crb import CHIP_RATE_HZ, PULSE_SPAN_CHIPS, SAMPLES_PER_CHIP, rc, rrc  # noqa: E402
 
 # Search
 WINDOW_CHIPS = 1024
@@ -38,7 +40,8 @@ SHIFT_MAX = 15
 ECN0_DB = -20.0
 LEVEL_DBFS = -15.0
 FULL_SCALE = 32767.0
-CARRIER_HZ = [0.0, 500.0, 1000.0, 2000.0]
+CARRIER_HZ = [0.0, 500.0, 1000.0, 1500.0, 2000.0]
+SIMPSON_WEIGHTS = [1, 4, 2, 4, 1]
 TRIALS = 100
 ACQUIRED_MIN = 95
 HIT_CHIPS = 0.5
@@ -51,6 +54,18 @@ MC_CHUNK = 50
 MC_LAGS = 64
 OFFSET_STEPS = 41
 NOISE_LAGS = 12
+
+# Sample-level Monte Carlo
+CAPTURE_SAMPLES = 8192
+DWELL_SAMPLES = 512
+CORRELATION_FFT = 4096
+SAMPLE_RATE_HZ = CHIP_RATE_HZ * SAMPLES_PER_CHIP
+INPUT_FULL_SCALE = 32767
+SINE_FRACTION_BITS = 17
+NCO_SPAN_HZ = 1.0e6
+SAMPLE_CHUNK = 25
+SAMPLE_SEED = 11
+NOISE_SEED_OFFSET = 1_000_000
 
 
 def db(ratio):
@@ -289,6 +304,303 @@ def search_monte_carlo(rng, searches, pilot_snr):
 
 
 # ============================================================================
+# Monte Carlo of the samples
+# ============================================================================
+
+# Every fixed-point effect of the design, and the carrier offset, can be
+# switched off one at a time. All configurations of a chunk see the same
+# code, noise and pilot draws, so their differences are paired.
+EFFECTS = ("carrier", "input", "derotation", "capture", "straddle_floor", "straddle_weight",
+           "threshold")
+
+
+def sample_configs(shift):
+    design = {effect: True for effect in EFFECTS}
+    ideal = {effect: False for effect in EFFECTS}
+    ideal["carrier"] = True
+    configs = [("design", dict(design, shift=shift)), ("ideal", dict(ideal, shift=shift))]
+    for effect in EFFECTS:
+        configs.append((f"design without {effect}", dict(design, shift=shift, **{effect: False})))
+    for effect in EFFECTS[1:]:
+        configs.append((f"ideal with {effect}", dict(ideal, shift=shift, **{effect: True})))
+    for other in (shift - 1, shift + 1):
+        configs.append((f"design with shift {other}", dict(design, shift=other)))
+    configs.append(("design with step 2/3", dict(design, shift=shift, step=2 / 3)))
+    return configs
+
+
+def exact_threshold():
+    return stats.gamma.isf(FALSE_ALARM_PER_SEARCH / cell_count(WINDOW_CHIPS), DWELLS,
+                           scale=1 / DWELLS)
+
+
+def ideal_straddle_scale():
+    return 1 / (2 * (1 + correlator_correlation(1)))
+
+
+def noise_taps():
+    half = SAMPLES_PER_CHIP * PULSE_SPAN_CHIPS
+    taps = rrc((np.arange(2 * half + 1) - half) / SAMPLES_PER_CHIP)
+    return taps / math.sqrt(np.sum(taps ** 2))
+
+
+def draw_chunk(seed, count, carrier_hz, signal_on):
+    """Codes, pilots and noise of count searches, before any fixed-point step."""
+    rng = np.random.default_rng(seed)
+    chips = WINDOW_CHIPS + CAPTURE_SAMPLES // SAMPLES_PER_CHIP + 4 * PULSE_SPAN_CHIPS
+    base = 2 * PULSE_SPAN_CHIPS
+    code = ((1 - 2 * rng.integers(0, 2, (count, chips))) +
+            1j * (1 - 2 * rng.integers(0, 2, (count, chips))))
+    truth = rng.uniform(0.0, WINDOW_CHIPS - HIT_CHIPS, count)
+    carrier = rng.uniform(-carrier_hz, carrier_hz, count)
+    carrier_phase = rng.uniform(0.0, 2 * math.pi, count)
+    nco_hz = rng.uniform(-NCO_SPAN_HZ, NCO_SPAN_HZ, count)
+    nco_phase = rng.uniform(0.0, 1.0, count)
+
+    # Pilot on the chips around each sample's code phase
+    samples = np.arange(CAPTURE_SAMPLES)
+    phase = truth[:, None] + samples[None, :] / SAMPLES_PER_CHIP
+    pilot = np.zeros((count, CAPTURE_SAMPLES), dtype=complex)
+    if signal_on:
+        first = np.floor(phase).astype(int)
+        for step in range(-PULSE_SPAN_CHIPS + 1, PULSE_SPAN_CHIPS + 1):
+            index = first + step
+            weight = rrc((phase - index).ravel()).reshape(phase.shape)
+            pilot += weight * np.take_along_axis(code, index + base, axis=1)
+
+    # White noise through the RRC, unit power per complex sample
+    taps = noise_taps()
+    extra = len(taps) - 1
+    white = (rng.standard_normal((count, CAPTURE_SAMPLES + extra)) +
+             1j * rng.standard_normal((count, CAPTURE_SAMPLES + extra))) / math.sqrt(2)
+    size = CAPTURE_SAMPLES + 2 * extra
+    noise = np.fft.ifft(np.fft.fft(white, size, axis=1) * np.fft.fft(taps, size),
+                        axis=1)[:, extra:extra + CAPTURE_SAMPLES]
+
+    # Replica half-chips of every dwell
+    length = 2 * WINDOW_CHIPS + DWELL_SAMPLES
+    replica = np.empty((count, DWELLS, length), dtype=complex)
+    for dwell in range(DWELLS):
+        half_chips = dwell * DWELL_SAMPLES + np.arange(length)
+        replica[:, dwell, :] = code[:, half_chips // SAMPLES_PER_CHIP + base]
+    replica_fft = np.fft.fft(replica, CORRELATION_FFT, axis=2)
+    return {
+        "truth": truth, "carrier": carrier, "carrier_phase": carrier_phase,
+        "nco_hz": nco_hz, "nco_phase": nco_phase, "pilot": pilot, "noise": noise,
+        "replica_fft": replica_fft,
+    }
+
+
+def round_half_away(values):
+    return np.where(values >= 0, np.floor(values + 0.5), -np.floor(0.5 - values))
+
+
+def channel_samples(draw, config):
+    """Samples at glj_acq's input, scaled to input units."""
+    total = INPUT_FULL_SCALE ** 2 * 10 ** (LEVEL_DBFS / 10)
+    ecn0 = 10 ** (ECN0_DB / 10)
+    first_ray = total / (1 + 1 / ecn0)
+    samples = np.arange(CAPTURE_SAMPLES)
+    pilot = draw["pilot"] * math.sqrt(first_ray / 2)
+    if config["carrier"]:
+        cycles = draw["carrier"][:, None] * samples[None, :] / SAMPLE_RATE_HZ
+        pilot = pilot * np.exp(1j * (2 * math.pi * cycles + draw["carrier_phase"][:, None]))
+    x = pilot + draw["noise"] * math.sqrt(first_ray / ecn0)
+
+    # The channel ahead of an NCO at another frequency, then the derotation
+    if config["derotation"]:
+        turns = (draw["nco_phase"][:, None] +
+                 draw["nco_hz"][:, None] * samples[None, :] / SAMPLE_RATE_HZ) % 1.0
+        x = x * np.exp(2j * math.pi * turns)
+    if config["input"]:
+        x = (np.clip(round_half_away(x.real), -INPUT_FULL_SCALE, INPUT_FULL_SCALE) +
+             1j * np.clip(round_half_away(x.imag), -INPUT_FULL_SCALE, INPUT_FULL_SCALE))
+    if config["derotation"]:
+        unit = 2 ** SINE_FRACTION_BITS
+        cosine = np.round(unit * np.cos(2 * math.pi * turns))
+        sine = np.round(unit * np.sin(2 * math.pi * turns))
+        if config["input"]:
+            real = np.floor((x.real * cosine + x.imag * sine + unit / 2) / unit)
+            imag = np.floor((x.imag * cosine - x.real * sine + unit / 2) / unit)
+        else:
+            real = (x.real * cosine + x.imag * sine) / unit
+            imag = (x.imag * cosine - x.real * sine) / unit
+        x = real + 1j * imag
+    return x
+
+
+def capture(x, config):
+    step = 2 ** config["shift"] * config.get("step", 1.0)
+    if not config["capture"]:
+        return x / step
+    return (np.clip(np.floor(x.real / step + 0.5), QUANT_LOW, QUANT_HIGH) +
+            1j * np.clip(np.floor(x.imag / step + 0.5), QUANT_LOW, QUANT_HIGH))
+
+
+def search(draw, config, threshold_value, signal_on):
+    """Correlators, energies, peak 0 and decision of every search of a chunk."""
+    x = capture(channel_samples(draw, config), config)
+    count = x.shape[0]
+    hypotheses = 2 * WINDOW_CHIPS
+    dwells = x.reshape(count, DWELLS, DWELL_SAMPLES)
+    spectrum = np.fft.fft(dwells, CORRELATION_FFT, axis=2)
+    correlators = np.conj(np.fft.ifft(draw["replica_fft"] * np.conj(spectrum), axis=2))
+    correlators = correlators[..., :hypotheses]
+    if config["capture"]:
+        correlators = np.round(correlators.real) + 1j * np.round(correlators.imag)
+
+    ordinary = np.sum(np.abs(correlators) ** 2, axis=1)
+    pairs = np.abs(correlators[..., :-1] + correlators[..., 1:]) ** 2
+    if config["straddle_weight"]:
+        pairs = pairs * STRADDLE_SCALE
+    else:
+        pairs = pairs * ideal_straddle_scale()
+    if config["straddle_floor"]:
+        pairs = np.floor(pairs)
+    straddle = np.sum(pairs, axis=1)
+
+    # Interleave ordinary h and straddle h, h + 1, so a tie keeps the earlier
+    batch_last = (np.arange(hypotheses) % BATCH_CELLS) == BATCH_CELLS - 1
+    straddle = np.concatenate((straddle, np.zeros((count, 1))), axis=1)
+    energies = np.stack((ordinary, straddle), axis=2).reshape(count, 2 * hypotheses)
+    used = np.stack((np.ones(hypotheses, dtype=bool), ~batch_last), axis=1).reshape(-1)
+    positions = (np.arange(2 * hypotheses) - 1) / 4
+    energies = energies[:, used]
+    positions = positions[used]
+    cells = energies.shape[1]
+
+    noise_sum = np.sum(energies, axis=1)
+    peak = np.argmax(energies, axis=1)
+    top = energies[np.arange(count), peak]
+    statistic = top * cells / noise_sum
+    detected = (top > 0) & (statistic >= threshold_value)
+    error = positions[peak] - draw["truth"]
+    acquired = detected & (np.abs(error) < HIT_CHIPS)
+
+    # Best cell within half a chip of the truth over the mean cell
+    near = np.abs(positions[None, :] - draw["truth"][:, None]) < HIT_CHIPS
+    best = np.max(np.where(near, energies, 0.0), axis=1) * cells / noise_sum
+    return {"detected": detected, "acquired": acquired, "statistic": statistic,
+            "best": best if signal_on else np.zeros(count)}
+
+
+def run_chunk(task):
+    seed, count, carrier_hz, signal_on, configs = task
+    draw = draw_chunk(seed, count, carrier_hz, signal_on)
+    results = {}
+    for name, config in configs:
+        threshold_value = (THRESHOLD_REGISTER / 2 ** THRESHOLD_FRACTION_BITS
+                           if config["threshold"] else exact_threshold())
+        results[name] = search(draw, config, threshold_value, signal_on)
+    return results
+
+
+def sample_monte_carlo(searches, jobs, carrier_hz, seed, configs, signal_on):
+    tasks = []
+    for first in range(0, searches, SAMPLE_CHUNK):
+        offset = 0 if signal_on else NOISE_SEED_OFFSET
+        tasks.append((seed * 7_919 + offset + first, min(SAMPLE_CHUNK, searches - first),
+                      carrier_hz, signal_on, configs))
+    merged = {name: {} for name, _ in configs}
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        for results in pool.map(run_chunk, tasks):
+            for name, fields in results.items():
+                for key, values in fields.items():
+                    merged[name].setdefault(key, []).append(values)
+    return {name: {key: np.concatenate(values) for key, values in fields.items()}
+            for name, fields in merged.items()}
+
+
+def wilson(successes, trials, z=1.959964):
+    """Wilson score interval of a proportion at 95 %."""
+    share = successes / trials
+    centre = (share + z * z / (2 * trials)) / (1 + z * z / trials)
+    half = z * math.sqrt(share * (1 - share) / trials + z * z / (4 * trials ** 2)) / (1 + z * z / trials)
+    return centre - half, centre + half
+
+
+def sample_report(searches, jobs, carrier_hz, seed, compare, save, saved, only):
+    shift = capture_shift(AGC_SETPOINT)
+    configs = [(name, config) for name, config in sample_configs(shift)
+               if not only or name in only or name == "ideal"]
+    if saved:
+        with np.load(saved) as archive:
+            signal = {name: {"statistic": archive[f"signal {name}"]} for name in ("design",)}
+            noise = {name: {"statistic": archive[f"noise {name}"]} for name in ("design",)}
+        print(f"Design run of {saved}")
+        status = compare_design(compare, signal["design"], noise["design"])
+        print("PASS acq_mc" if status == 0 else "FAIL acq_mc")
+        return status
+    signal = sample_monte_carlo(searches, jobs, carrier_hz, seed, configs, True)
+    noise = sample_monte_carlo(searches, jobs, carrier_hz, seed, configs, False)
+    print(f"Sample-level Monte Carlo, {searches} signal and {searches} noise-only searches, "
+          f"carrier uniform within +-{carrier_hz:g} Hz, seed {seed}")
+    print(f"  straddle scale 19/64 = {STRADDLE_SCALE:.5f}, noise-equal {ideal_straddle_scale():.5f};"
+          f" threshold 0x{THRESHOLD_REGISTER:04X} = {THRESHOLD_REGISTER / 2 ** 12:.6f},"
+          f" exact {exact_threshold():.6f}")
+    print("  Intervals are Wilson score intervals at 95 %. Differences are paired against the"
+          " ideal run (same draws): searches gained minus lost, and the best-cell SNR in dB.")
+    ideal = signal["ideal"]
+    ideal_snr = np.mean(ideal["best"]) - 1
+    header = (f"  {'configuration':34s} {'acquired':>8s} {'95% interval':>17s} {'detected':>8s}"
+              f" {'false alarm':>11s} {'95% interval':>17s} {'vs ideal':>8s} {'SNR dB':>7s}")
+    print(header)
+    for name, _ in configs:
+        found = signal[name]["acquired"]
+        alarms = noise[name]["detected"]
+        low, high = wilson(int(np.sum(found)), searches)
+        alarm_low, alarm_high = wilson(int(np.sum(alarms)), searches)
+        paired = int(np.sum(found & ~ideal["acquired"])) - int(np.sum(~found & ideal["acquired"]))
+        snr = db((np.mean(signal[name]["best"]) - 1) / ideal_snr)
+        print(f"  {name:34s} {np.mean(found):8.4f} {low:8.4f}-{high:8.4f}"
+              f" {np.mean(signal[name]['detected']):8.4f} {np.mean(alarms):11.4f}"
+              f" {alarm_low:8.4f}-{alarm_high:8.4f} {paired:+8d} {snr:+7.3f}")
+    if save:
+        Path(save).parent.mkdir(parents=True, exist_ok=True)
+        np.savez(save, **{f"signal {name}": signal[name]["statistic"] for name, _ in configs},
+                 **{f"noise {name}": noise[name]["statistic"] for name, _ in configs})
+    status = 0
+    if compare:
+        status = compare_design(compare, signal["design"], noise["design"])
+    print("PASS acq_mc" if status == 0 else "FAIL acq_mc")
+    return status
+
+
+def logged_trials(directories):
+    trials = []
+    for directory in directories:
+        for log in sorted(Path(directory).glob("uc3_*.log")):
+            for line in log.read_text().splitlines():
+                if line.startswith("acq ") and " distance=" in line:
+                    trials.append(dict(item.split("=", 1) for item in line.split()[1:]
+                                       if "=" in item))
+    return trials
+
+
+def compare_design(directories, signal, noise):
+    """Statistic E0 x cells / noise sum of the RTL trials against the design run."""
+    trials = logged_trials(directories)
+    measured = {kind: np.array([float(trial["statistic"]) for trial in trials
+                                if trial["kind"] == kind]) for kind in ("signal", "noise")}
+    if len(measured["signal"]) == 0 or len(measured["noise"]) == 0:
+        print(f"FAIL acq_mc: no trials logged in {' '.join(directories)}")
+        return 1
+    print(f"RTL trials of {' '.join(directories)} against the design configuration")
+    for kind, predicted in (("signal", signal["statistic"]), ("noise", noise["statistic"])):
+        values = measured[kind]
+        error = math.hypot(np.std(values) / math.sqrt(len(values)),
+                           np.std(predicted) / math.sqrt(len(predicted)))
+        test = stats.ks_2samp(values, predicted)
+        print(f"  {kind:6s} statistic mean, RTL {np.mean(values):.4f} over {len(values)},"
+              f" Monte Carlo {np.mean(predicted):.4f} over {len(predicted)},"
+              f" difference {np.mean(values) - np.mean(predicted):+.4f} +- {1.96 * error:.4f},"
+              f" Kolmogorov-Smirnov p {test.pvalue:.3f}")
+    excess = (np.mean(measured["signal"]) - 1) / (np.mean(signal["statistic"]) - 1)
+    print(f"  signal statistic less one, RTL over Monte Carlo {excess:.4f} ({db(excess):+.3f} dB)")
+    return 0
+
+
+# ============================================================================
 # Report
 # ============================================================================
 
@@ -344,6 +656,12 @@ def main():
         print(f"  carrier {hz:6.0f} Hz: best cell {best:.4f}, any cell if independent {union:.4f}, "
               f"best cell above every noise cell {acquired:.4f}, "
               f"expected {TRIALS * acquired:.1f} of {TRIALS}")
+    weights = np.array(SIMPSON_WEIGHTS) / sum(SIMPSON_WEIGHTS)
+    spread = float(np.dot(weights, [figures[hz][2] for hz in CARRIER_HZ]))
+    spread_loss = float(np.dot(weights, [carrier_loss[hz] for hz in CARRIER_HZ]))
+    print(f"  carrier uniform within +-{CARRIER_HZ[-1]:.0f} Hz: mean carrier loss {db(spread_loss):+.2f} dB,"
+          f" best cell above every noise cell {spread:.4f}, expected {TRIALS * spread:.1f} of {TRIALS}")
+
     # Whole searches, correlated cells and the window's own noise floor
     rng = np.random.default_rng(MC_SEED)
     alarms, _, _ = search_monte_carlo(rng, MC_SEARCHES, 0.0)
@@ -360,6 +678,7 @@ def main():
     # Counts of one run
     print(f"Prediction for {TRIALS} trials and {TRIALS} noise-only searches")
     chances = [("analytic, best cell", figures[CARRIER_HZ[0]][2]),
+               (f"analytic, best cell, carrier within +-{CARRIER_HZ[-1]:.0f} Hz", spread),
                ("Monte Carlo, positions as reported", np.mean(as_reported))]
     for label, chance in chances:
         low = stats.binom.ppf(0.025, TRIALS, chance)
@@ -377,4 +696,20 @@ def main():
 
 
 if __name__ == "__main__":
+    parser = argparse.ArgumentParser(description="Acquisition theory and Monte Carlo")
+    parser.add_argument("--monte-carlo", type=int, default=0,
+                        help="searches of the sample-level Monte Carlo instead of the theory")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--carrier", type=float, default=2000.0)
+    parser.add_argument("--seed", type=int, default=SAMPLE_SEED)
+    parser.add_argument("--compare", nargs="*", default=[],
+                        help="directories of uc3 trial logs to set against the design run")
+    parser.add_argument("--only", nargs="*", default=[],
+                        help="configurations to run, the ideal one always")
+    parser.add_argument("--save", help="file for the statistics of every configuration")
+    parser.add_argument("--saved", help="compare against the statistics of an earlier --save")
+    options = parser.parse_args()
+    if options.monte_carlo or options.saved:
+        sys.exit(sample_report(options.monte_carlo, options.jobs, options.carrier, options.seed,
+                               options.compare, options.save, options.saved, options.only))
     sys.exit(main())
