@@ -49,29 +49,81 @@ module glj_interp
   assign head_index = index_t'(i_head.sb.ch);
 
   // ==========================================================================
+  // Lookup stage
+  // ==========================================================================
+
+  // Table reads issued here return on the update stage
+  glj_head_t            head_r;
+  logic                 forward_near_r;
+  logic                 forward_far_r;
+
+  logic                 lookup_en;
+  logic                 update_en;
+  logic                 ctx_wr_en_r;
+  logic      [CH_W-1:0] ctx_wr_ch_r;
+
+  assign lookup_en = i_head.valid && i_head.sb.active && !i_head.sb.acq;
+  assign update_en = head_r.valid && head_r.sb.active && !head_r.sb.acq;
+
+  always_ff @(posedge i_clk) begin
+    head_r <= i_head;
+    if (!i_rst_n) begin
+      head_r.valid   <= 1'b0;
+      forward_near_r <= 1'b0;
+      forward_far_r  <= 1'b0;
+    end else begin
+      forward_near_r <= lookup_en && update_en && (i_head.sb.ch == head_r.sb.ch);
+      forward_far_r  <= lookup_en && ctx_wr_en_r && (i_head.sb.ch == ctx_wr_ch_r);
+    end
+  end
+
+  // ==========================================================================
   // Configuration copy
   // ==========================================================================
 
-  logic   [ OFFSET_W-1:0] start_offset_r[NUM_CHANNELS];
-  logic   [SPACING_W-1:0] spacing_r     [NUM_CHANNELS];
-  index_t                 cfg_index;
+  typedef struct packed {
+    logic [OFFSET_W-1:0]  start_offset;
+    logic [SPACING_W-1:0] spacing;
+  } cfg_row_t;
+
+  localparam int CFG_ROW_W = $bits(cfg_row_t);
+
+  index_t   cfg_index;
+  logic     cfg_wr_offset;
+  logic     cfg_wr_spacing;
+  cfg_row_t cfg_wr_row;
+  cfg_row_t cfg_wr_mask;
+  cfg_row_t cfg_row;
 
   assign cfg_index = index_t'(i_cfg_wr.ch);
+  assign cfg_wr_offset = i_cfg_wr.valid && (i_cfg_wr.field == CFG_START_OFFSET);
+  assign cfg_wr_spacing = i_cfg_wr.valid && (i_cfg_wr.field == CFG_SPACING);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        start_offset_r[ch] <= '0;
-        spacing_r[ch]      <= SPACING_W'(SPACING_DEFAULT);
-      end
-    end else if (i_cfg_wr.valid) begin
-      case (i_cfg_wr.field)
-        CFG_START_OFFSET: start_offset_r[cfg_index] <= i_cfg_wr.data[OFFSET_W-1:0];
-        CFG_SPACING:      spacing_r[cfg_index] <= i_cfg_wr.data[SPACING_W-1:0];
-        default:          ;
-      endcase
-    end
-  end
+  assign cfg_wr_row = '{
+          start_offset: i_cfg_wr.data[OFFSET_W-1:0],
+          spacing: i_cfg_wr.data[SPACING_W-1:0]
+      };
+
+  assign cfg_wr_mask = '{
+          start_offset: {OFFSET_W{cfg_wr_offset}},
+          spacing: {SPACING_W{cfg_wr_spacing}}
+      };
+
+  // Read for every sample, so the spacing of a sample that is not tracked is
+  // still its own channel's
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(CFG_ROW_W)
+  ) u_cfg_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (cfg_wr_offset || cfg_wr_spacing),
+      .i_wr_addr(cfg_index),
+      .i_wr_data(cfg_wr_row),
+      .i_wr_mask(cfg_wr_mask),
+      .i_rd_en  (i_head.valid),
+      .i_rd_addr(head_index),
+      .o_rd_data(cfg_row)
+  );
 
   // ==========================================================================
   // Loop tables
@@ -114,8 +166,9 @@ module glj_interp
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_wr      (dll_wr),
+      .i_rd_en   (lookup_en),
       .i_rd_index(head_index),
-      .i_rd_gen  (i_head.sb.gen),
+      .i_rd_gen  (head_r.sb.gen),
       .o_lookup  (dll_lookup)
   );
 
@@ -126,8 +179,9 @@ module glj_interp
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_wr      (i_mode_wr),
+      .i_rd_en   (lookup_en),
       .i_rd_index(head_index),
-      .i_rd_gen  (i_head.sb.gen),
+      .i_rd_gen  (head_r.sb.gen),
       .o_lookup  (mode_lookup)
   );
 
@@ -139,52 +193,15 @@ module glj_interp
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
         .i_wr      (i_fll_wr),
+        .i_rd_en   (lookup_en),
         .i_rd_index(head_index),
-        .i_rd_gen  (i_head.sb.gen),
+        .i_rd_gen  (head_r.sb.gen),
         .o_lookup  (fll_lookup)
     );
   end else begin : g_no_fll_table
     logic unused_fll_wr;
     assign unused_fll_wr = ^i_fll_wr;
     assign fll_lookup = '0;
-  end
-
-  // ==========================================================================
-  // Lookup stage
-  // ==========================================================================
-
-  glj_head_t                          head_r;
-  glj_interp_lookup_t                 dll_lookup_r;
-  glj_interp_lookup_t                 mode_lookup_r;
-  glj_interp_lookup_t                 fll_lookup_r;
-  logic signed        [   TIME_W-1:0] start_delta_r;
-  logic               [SPACING_W-1:0] spacing_lookup_r;
-  logic                               forward_near_r;
-  logic                               forward_far_r;
-
-  logic                               lookup_en;
-  logic                               update_en;
-  logic                               ctx_wr_en_r;
-  logic               [     CH_W-1:0] ctx_wr_ch_r;
-
-  assign lookup_en = i_head.valid && i_head.sb.active && !i_head.sb.acq;
-  assign update_en = head_r.valid && head_r.sb.active && !head_r.sb.acq;
-
-  always_ff @(posedge i_clk) begin
-    head_r           <= i_head;
-    dll_lookup_r     <= dll_lookup;
-    mode_lookup_r    <= mode_lookup;
-    fll_lookup_r     <= fll_lookup;
-    start_delta_r    <= TIME_W'(start_offset_r[head_index]) - ONE_SAMPLE;
-    spacing_lookup_r <= spacing_r[head_index];
-    if (!i_rst_n) begin
-      head_r.valid   <= 1'b0;
-      forward_near_r <= 1'b0;
-      forward_far_r  <= 1'b0;
-    end else begin
-      forward_near_r <= lookup_en && update_en && (i_head.sb.ch == head_r.sb.ch);
-      forward_far_r  <= lookup_en && ctx_wr_en_r && (i_head.sb.ch == ctx_wr_ch_r);
-    end
   end
 
   // ==========================================================================
@@ -259,23 +276,28 @@ module glj_interp
   logic      table_error;
   logic      unused_lookup;
 
-  assign unused_lookup = dll_lookup_r.interval_ok ^ mode_lookup_r.interval_ok;
+  assign unused_lookup = dll_lookup.interval_ok ^ mode_lookup.interval_ok;
 
   assign dll_expected = seg_last && ctx_in.seg_seen;
-  assign dll_hit = dll_expected && dll_lookup_r.segment_ok &&
-      (dll_lookup_r.unit_next == ctx_in.seg_unit);
-  assign mode_hit = dll_expected && mode_lookup_r.segment_ok &&
-      (mode_lookup_r.unit_next == ctx_in.seg_unit);
-  assign mode_value = glj_loop_e'(mode_lookup_r.value[0]);
+  assign dll_hit = dll_expected && dll_lookup.segment_ok &&
+      (dll_lookup.unit_next == ctx_in.seg_unit);
+  assign mode_hit = dll_expected && mode_lookup.segment_ok &&
+      (mode_lookup.unit_next == ctx_in.seg_unit);
+  assign mode_value = glj_loop_e'(mode_lookup.value[0]);
   assign to_track = mode_hit && !track && (mode_value == LOOP_TRACK);
   assign fll_segment_expected = FLL_EN && dll_expected && !track;
   assign fll_interval_expected = FLL_EN && interval_end && ctx_in.interval_seen;
-  assign fll_hit = (fll_segment_expected && fll_lookup_r.segment_ok &&
-                    (fll_lookup_r.unit_next == ctx_in.seg_unit)) ||
-      (fll_interval_expected && fll_lookup_r.interval_ok &&
-       (fll_lookup_r.unit_next == ctx_in.interval_unit));
+  assign fll_hit = (fll_segment_expected && fll_lookup.segment_ok &&
+                    (fll_lookup.unit_next == ctx_in.seg_unit)) ||
+      (fll_interval_expected && fll_lookup.interval_ok &&
+       (fll_lookup.unit_next == ctx_in.interval_unit));
   assign table_error = (dll_expected && !dll_hit) ||
       ((fll_segment_expected || fll_interval_expected) && !fll_hit);
+
+  // Start offset less the start sample itself
+  logic signed [TIME_W-1:0] start_delta;
+
+  assign start_delta = TIME_W'(cfg_row.start_offset) - ONE_SAMPLE;
 
   // Timing recurrence
   logic signed [RATE_W-1:0] rate_nxt;
@@ -284,7 +306,7 @@ module glj_interp
 
   // rate + 1 sample is formed by wiring, because |rate| < 1/2 sample keeps bit
   // TIME_FRAC_W equal to the inverted rate sign. This keeps one adder in the loop.
-  assign rate_nxt   = dll_hit ? dll_lookup_r.value[RATE_W-1:0] : ctx_in.rate;
+  assign rate_nxt   = dll_hit ? dll_lookup.value[RATE_W-1:0] : ctx_in.rate;
   assign chip_step  = {{(TIME_W - RATE_W - 1) {1'b0}}, ~rate_nxt[RATE_W-1], rate_nxt};
   assign delta_step = ctx_in.delta + (chip ? chip_step : -ONE_SAMPLE);
 
@@ -301,7 +323,7 @@ module glj_interp
     if (update_start) begin
       ctx_nxt.hist             = '0;
       ctx_nxt.hist[HIST_LEN-1] = head_r.sample;
-      ctx_nxt.delta            = start_delta_r;
+      ctx_nxt.delta            = start_delta;
       ctx_nxt.rate             = '0;
       ctx_nxt.fll_corr         = '0;
       ctx_nxt.loop_mode        = LOOP_PULLIN;
@@ -330,7 +352,7 @@ module glj_interp
       end
 
       if (fll_hit) begin
-        ctx_nxt.fll_corr = fll_lookup_r.value;
+        ctx_nxt.fll_corr = fll_lookup.value;
       end
 
       if (mode_hit) begin
@@ -381,7 +403,7 @@ module glj_interp
   always_ff @(posedge i_clk) begin
     window_oldest_r        <= window_oldest;
     phase_r                <= ctx_in.delta[TIME_FRAC_W-1:0];
-    spacing_point_r        <= spacing_lookup_r;
+    spacing_point_r        <= cfg_row.spacing;
 
     meta_r.sb              <= head_r.sb;
     meta_r.sample          <= head_r.sample;
@@ -600,6 +622,57 @@ module glj_interp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !unfilled_r[INTERP_LATENCY-1] |-> (o_interp.valid == valid_history_r[INTERP_LATENCY-1]))
   else $error("output valid does not follow the input");
+
+  // Shadow copies in flops, for comparison with the RAM reads
+  glj_interp_ctx_t ctx_shadow_r       [NUM_CHANNELS];
+  logic            ctx_started_r      [NUM_CHANNELS];
+  cfg_row_t        cfg_shadow_r       [NUM_CHANNELS];
+  cfg_row_t        cfg_written_r      [NUM_CHANNELS];
+  cfg_row_t        cfg_expect_r;
+  cfg_row_t        cfg_expect_mask_r;
+  logic            cfg_expect_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (update_en) begin
+      ctx_shadow_r[index_t'(head_r.sb.ch)] <= ctx_nxt;
+    end
+    if (cfg_wr_offset || cfg_wr_spacing) begin
+      cfg_shadow_r[cfg_index] <= (cfg_shadow_r[cfg_index] & ~cfg_wr_mask) |
+          (cfg_wr_row & cfg_wr_mask);
+    end
+    cfg_expect_r      <= cfg_shadow_r[head_index];
+    cfg_expect_mask_r <= cfg_written_r[head_index];
+    if (!i_rst_n) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        ctx_started_r[ch] <= 1'b0;
+        cfg_written_r[ch] <= '0;
+      end
+      cfg_expect_valid_r <= 1'b0;
+    end else begin
+      if (update_start) begin
+        ctx_started_r[index_t'(head_r.sb.ch)] <= 1'b1;
+      end
+      if (cfg_wr_offset || cfg_wr_spacing) begin
+        cfg_written_r[cfg_index] <= cfg_written_r[cfg_index] | cfg_wr_mask;
+      end
+      cfg_expect_valid_r <= i_head.valid;
+    end
+  end
+
+  // The context in use is the last one written for the channel, from the
+  // RAM or from one of the two forwarding registers
+  a_context_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (update_run && ctx_started_r[index_t'(head_r.sb.ch)]) |->
+      (ctx_in == ctx_shadow_r[index_t'(head_r.sb.ch)]))
+  else $error("context of channel %0d differs from its last write", head_r.sb.ch);
+
+  // A configuration write on the clock of the read is seen by later samples only
+  a_config_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cfg_expect_valid_r |->
+      (((cfg_row ^ cfg_expect_r) & cfg_expect_mask_r) == '0))
+  else $error("configuration of channel %0d differs from its last write", head_r.sb.ch);
 
   a_interval_n_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
