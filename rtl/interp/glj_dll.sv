@@ -100,18 +100,18 @@ module glj_dll
     end
   end
 
-  tag_t disc;
+  tag_t                  disc;
   logic [CH_INDEX_W-1:0] disc_index;
+  logic [CH_INDEX_W-1:0] early_index;
 
   assign disc = tag_r[PRODUCT_DELAY-1];
   assign disc_index = CH_INDEX_W'(disc.ch);
+  assign early_index = CH_INDEX_W'(tag_r[0].ch);
 
   // ==========================================================================
-  // Integrator
+  // Integrator table
   // ==========================================================================
 
-  // A new run restarts the integrator: a segment 0 that does not follow the
-  // channel's own segment 65535, or the first discriminator of a generation.
   // The integrator keeps the KI product's fraction bits and is floored only
   // where the rate is formed; flooring each increment made it a ratchet that
   // walked the code phase one way at low SNR.
@@ -119,47 +119,101 @@ module glj_dll
   typedef logic signed [RATE_W+KI_SHIFT:0] fine_sum_t;
   localparam fine_sum_t FINE_MAX = fine_sum_t'(RATE_MAX) <<< KI_SHIFT;
   localparam fine_sum_t FINE_MIN = -FINE_MAX;
-  fine_t integ_r[NUM_CHANNELS];
-  logic tag_valid_r[NUM_CHANNELS];
-  logic [GEN_W-1:0] tag_gen_r[NUM_CHANNELS];
-  logic [UNIT_W-1:0] tag_unit_r[NUM_CHANNELS];
 
-  logic same_run;
-  logic continues;
-  logic restart;
-  fine_t integ_old;
-  fine_t integ_nxt;
+  typedef struct packed {
+    logic [GEN_W-1:0]  gen;
+    logic [UNIT_W-1:0] unit_next;
+    fine_t             integ;
+  } row_t;
+
+  localparam int ROW_W = $bits(row_t);
+
+  // The row is read with the discriminator, two clocks ahead of its use, and
+  // written on the clock of the update. Distance 2 is forwarded into the read
+  // register and distance 1 at the update.
+  row_t                    ram_row;
+  row_t                    row_nxt;
+  row_t                    last_row_r;
+  logic                    last_valid_r;
+  logic [  CH_INDEX_W-1:0] last_index_r;
+  row_t                    read_row_r;
+  logic                    read_written_r;
+  logic [NUM_CHANNELS-1:0] written_r;
+  logic                    forward_far;
+  logic                    forward_near;
+
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(ROW_W)
+  ) u_integ_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (disc.valid),
+      .i_wr_addr(disc_index),
+      .i_wr_data(row_nxt),
+      .i_wr_mask('1),
+      .i_rd_en  (i_disc.valid),
+      .i_rd_addr(CH_INDEX_W'(i_disc.ch)),
+      .o_rd_data(ram_row)
+  );
+
+  assign forward_far  = last_valid_r && (last_index_r == early_index);
+  assign forward_near = last_valid_r && (last_index_r == disc_index);
+
+  always_ff @(posedge i_clk) begin
+    if (forward_far) begin
+      read_row_r <= last_row_r;
+    end else begin
+      read_row_r <= ram_row;
+    end
+    read_written_r <= written_r[early_index] || forward_far;
+    last_row_r     <= row_nxt;
+    last_index_r   <= disc_index;
+    if (!i_rst_n) begin
+      last_valid_r <= 1'b0;
+    end else begin
+      last_valid_r <= disc.valid;
+    end
+  end
+
+  // Row written since reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r <= '0;
+    end else if (disc.valid) begin
+      written_r[disc_index] <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Integrator
+  // ==========================================================================
+
+  // A new run restarts the integrator: a segment 0 that does not follow the
+  // channel's own segment 65535, or the first discriminator of a generation.
+  row_t      row;
+  logic      row_written;
+  logic      same_run;
+  logic      continues;
+  logic      restart;
+  fine_t     integ_old;
+  fine_t     integ_nxt;
   fine_sum_t integ_sum;
-  rate_t integ_rate;
-  sum_t kp_term;
+  rate_t     integ_rate;
+  sum_t      kp_term;
 
-  assign same_run  = tag_valid_r[disc_index] && (tag_gen_r[disc_index] == disc.gen);
-  assign continues = same_run && (disc.seg_unit == tag_unit_r[disc_index] + 1'b1);
-  assign restart   = !same_run || ((disc.seg_unit == '0) && !continues);
-  assign integ_old = restart ? '0 : integ_r[disc_index];
-  assign kp_term   = RATE_SUM_W'(kp_product >>> KP_SHIFT);
+  assign row = forward_near ? last_row_r : read_row_r;
+  assign row_written = forward_near || read_written_r;
+  assign same_run = row_written && (row.gen == disc.gen);
+  assign continues = same_run && (disc.seg_unit == row.unit_next);
+  assign restart = !same_run || ((disc.seg_unit == '0) && !continues);
+  assign integ_old = restart ? '0 : row.integ;
+  assign kp_term = RATE_SUM_W'(kp_product >>> KP_SHIFT);
   assign integ_sum = fine_sum_t'(integ_old) + fine_sum_t'(ki_product);
-  assign integ_nxt = (integ_sum > FINE_MAX) ? fine_t'(FINE_MAX) :
+  assign integ_nxt   = (integ_sum > FINE_MAX) ? fine_t'(FINE_MAX) :
       (integ_sum < FINE_MIN) ? fine_t'(FINE_MIN) : fine_t'(integ_sum);
   assign integ_rate = rate_t'(integ_nxt >>> KI_SHIFT);
 
-  always_ff @(posedge i_clk) begin
-    if (disc.valid) begin
-      integ_r[disc_index]    <= integ_nxt;
-      tag_gen_r[disc_index]  <= disc.gen;
-      tag_unit_r[disc_index] <= disc.seg_unit;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        tag_valid_r[ch] <= 1'b0;
-      end
-    end else if (disc.valid) begin
-      tag_valid_r[disc_index] <= 1'b1;
-    end
-  end
+  assign row_nxt = '{gen: disc.gen, unit_next: disc.seg_unit + 1'b1, integ: integ_nxt};
 
   // ==========================================================================
   // Rate
@@ -207,6 +261,34 @@ module glj_dll
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_disc.valid |-> (32'(i_disc.ch) < NUM_CHANNELS))
   else $error("DLL discriminator for channel %0d", i_disc.ch);
+
+  // Shadow copy in flops: the row in use must be the channel's last update,
+  // whichever of the RAM and the two forwarding paths supplies it
+  row_t shadow_r        [NUM_CHANNELS];
+  logic shadow_written_r[NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (disc.valid) begin
+      shadow_r[disc_index] <= row_nxt;
+    end
+    if (!i_rst_n) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        shadow_written_r[ch] <= 1'b0;
+      end
+    end else if (disc.valid) begin
+      shadow_written_r[disc_index] <= 1'b1;
+    end
+  end
+
+  a_row_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      disc.valid |-> (row_written == shadow_written_r[disc_index]))
+  else $error("integrator of channel %0d: written flag wrong", disc.ch);
+
+  a_row_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (disc.valid && row_written) |-> (row == shadow_r[disc_index]))
+  else $error("integrator of channel %0d differs from its last update", disc.ch);
 
   a_rate_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dll_wr.valid |-> ($signed(

@@ -7,7 +7,7 @@ INTERP_DIR := dv/unit/interp
 INTERP_FILES := $(INTERP_DIR)/files.f $(INTERP_DIR)/tb_interp.sv
 
 TESTS += interp_random interp_runs interp_tables interp_track interp_bias interp_bias_narrow
-TESTS += interp_nofll interp_macros interp_small
+TESTS += interp_nofll interp_macros interp_small interp_dll interp_dll_macros
 
 # ============================================================================
 # Default build
@@ -68,3 +68,16 @@ interp_small_FILES := $(INTERP_FILES)
 interp_small_FLAGS := -GNUM_CHANNELS=3
 interp_small_SEED := 109
 interp_small_ARGS := +scenario=track
+
+# ============================================================================
+# DLL integrator table
+# ============================================================================
+
+interp_dll_TOP := tb_dll
+interp_dll_FILES := $(INTERP_DIR)/files.f $(INTERP_DIR)/tb_dll.sv
+interp_dll_SEED := 110
+
+interp_dll_macros_TOP := tb_dll
+interp_dll_macros_FILES := $(INTERP_DIR)/files.f $(INTERP_DIR)/tb_dll.sv rtl/macros/macros.f
+interp_dll_macros_FLAGS := -DGLJ_MACROS
+interp_dll_macros_SEED := 111
