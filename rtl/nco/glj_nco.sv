@@ -42,24 +42,7 @@ module glj_nco
   localparam int TAG_W = $bits(nco_tag_t);
 
   // ==========================================================================
-  // Frequency copy
-  // ==========================================================================
-
-  logic [FREQ_W-1:0] freq_cfg_r[NUM_CHANNELS];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        freq_cfg_r[ch] <= '0;
-      end
-    end else if (i_cfg_wr.valid && (i_cfg_wr.field == CFG_NCO_FREQ) &&
-                 (32'(i_cfg_wr.ch) < NUM_CHANNELS)) begin
-      freq_cfg_r[ADDR_W'(i_cfg_wr.ch)] <= i_cfg_wr.data;
-    end
-  end
-
-  // ==========================================================================
-  // Input stage: context read, frequency pre-add, forwarding match
+  // Input stage: phase and frequency reads, forwarding match
   // ==========================================================================
 
   logic     [ADDR_W-1:0] in_addr;
@@ -83,7 +66,8 @@ module glj_nco
   logic                   update_near_r;
   logic                   update_far_r;
   logic     [ ADDR_W-1:0] update_addr_r;
-  logic     [ FREQ_W-1:0] update_freq_r;
+  logic     [ FREQ_W-1:0] update_fll_r;
+  logic                   update_freq_ok_r;
   nco_tag_t               update_tag_r;
 
   logic                   write_valid_r;
@@ -111,8 +95,48 @@ module glj_nco
 
   always_ff @(posedge i_clk) begin
     update_addr_r <= in_addr;
-    update_freq_r <= freq_cfg_r[in_addr] + i_interp.fll_corr;
+    update_fll_r  <= i_interp.fll_corr;
     update_tag_r  <= in_tag;
+  end
+
+  // ==========================================================================
+  // Frequency copy
+  // ==========================================================================
+
+  logic                    freq_wr_en;
+  logic [      ADDR_W-1:0] freq_wr_addr;
+  logic [      FREQ_W-1:0] ram_freq;
+  logic [NUM_CHANNELS-1:0] freq_written_r;
+
+  assign freq_wr_en = i_cfg_wr.valid && (i_cfg_wr.field == CFG_NCO_FREQ) &&
+      (32'(i_cfg_wr.ch) < NUM_CHANNELS);
+  assign freq_wr_addr = ADDR_W'(i_cfg_wr.ch);
+
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(FREQ_W)
+  ) u_freq_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (freq_wr_en),
+      .i_wr_addr(freq_wr_addr),
+      .i_wr_data(i_cfg_wr.data),
+      .i_wr_mask('1),
+      .i_rd_en  (i_interp.valid),
+      .i_rd_addr(in_addr),
+      .o_rd_data(ram_freq)
+  );
+
+  // A row not written since reset reads as zero, the reset value of CH_NCO_FREQ
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freq_written_r   <= '0;
+      update_freq_ok_r <= 1'b0;
+    end else begin
+      if (freq_wr_en) begin
+        freq_written_r[freq_wr_addr] <= 1'b1;
+      end
+      update_freq_ok_r <= freq_written_r[in_addr];
+    end
   end
 
   glj_ram_1r1w #(
@@ -133,8 +157,11 @@ module glj_nco
   // Phase update
   // ==========================================================================
 
+  logic [ FREQ_W-1:0] update_freq;
   logic [PHASE_W-1:0] phase_now;
   logic [PHASE_W-1:0] phase_nxt;
+
+  assign update_freq = update_freq_ok_r ? ram_freq : '0;
 
   // The previous sample's phase is still in write_phase_r and the one before
   // in retire_phase_r, because the RAM returns old data on the clock of the
@@ -150,7 +177,7 @@ module glj_nco
     if (update_start_r) begin
       phase_now = '0;
     end
-    phase_nxt = phase_now + update_freq_r;
+    phase_nxt = phase_now + update_freq + update_fll_r;
   end
 
   logic                   lookup_valid_r;
@@ -388,6 +415,27 @@ module glj_nco
   a_acquire_never_saturates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (sum_valid_r && sum_tag_r.sb.acq) |-> !lane_sat[LANE_EARLY]);
+
+  // Shadow copy in flops, for comparison with the frequency read
+  logic [FREQ_W-1:0] freq_shadow_r [NUM_CHANNELS];
+  logic [FREQ_W-1:0] freq_expect_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        freq_shadow_r[ch] <= '0;
+      end
+    end else if (freq_wr_en) begin
+      freq_shadow_r[freq_wr_addr] <= i_cfg_wr.data;
+    end
+    freq_expect_r <= freq_shadow_r[in_addr];
+  end
+
+  // A write on the clock of the read is seen by later samples only
+  a_freq_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_write_r |-> (update_freq == freq_expect_r))
+  else $error("frequency of channel %0d differs from its last write", update_addr_r);
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
