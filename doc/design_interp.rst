@@ -113,11 +113,11 @@ The stages are listed below, counted from the clock on which a sample is at
      - Work
    * - 0
      - Lookup
-     - Context RAM read, table and configuration reads, tag checks,
-       forwarding selects
+     - Context, configuration and loop table reads, forwarding selects
    * - 1
      - Update
-     - Chip decision, timing recurrence, counters, table application
+     - Tag checks, chip decision, timing recurrence, counters, table
+       application
    * - 2
      - Grid
      - Half-band pair sums and evaluation points
@@ -137,14 +137,14 @@ The stages are listed below, counted from the clock on which a sample is at
 2.1 Context read-modify-write
 -----------------------------
 
-The context of a channel is held in ``glj_ram_1r1w`` (32 x 535 bits). The read
-is issued at the lookup stage and the updated context is registered at the end
-of the update stage, then written on the next clock. A sample of the same
-channel at distance 1 takes the context from the update register and one at
-distance 2 from the register behind it, because the RAM returns the old word
-for a read issued on the clock of the write. Only tracking samples (active and
-not acquiring) read or write the context, so the forwarding selects consider
-only those.
+The context of a channel is held in a 535-bit row of the context table
+(section 2.2). The read is issued at the lookup stage and the updated context
+is registered at the end of the update stage, then written on the next clock.
+A sample of the same channel at distance 1 takes the context from the update
+register and one at distance 2 from the register behind it, because the RAM
+returns the old word for a read issued on the clock of the write. Only
+tracking samples (active and not acquiring) read or write the context, so the
+forwarding selects consider only those.
 
 The context fields are listed below.
 
@@ -190,6 +190,114 @@ cleared except for its own sample, delta equal to CFG_START_OFFSET minus one
 sample (the start sample itself never evaluates a chip), rate, correction and
 counters zero and the mode pull-in.
 
+2.2 Tables
+----------
+
+Every per-channel array of the unit is a ``glj_ram_1r1w`` of one row per
+channel, which takes fakeregfile_32x46 tiles with ``GLJ_MACROS`` and 32
+channels. Each table has exactly one writer. A read returns its row on the
+next clock, and a write is seen by reads issued on later clocks. The tables
+are listed below.
+
+.. list-table:: Tables of glj_interp and glj_dll
+   :header-rows: 1
+
+   * - Table
+     - Writer
+     - Read
+     - Fields (bits)
+     - Tiles
+   * - Context (``u_ctx_ram``)
+     - Update stage, one clock later
+     - Lookup stage, tracking samples, used at the update stage
+     - The context of section 2.1 (535)
+     - 12
+   * - Configuration (``u_cfg_ram``)
+     - ``i_cfg_wr``, CFG_START_OFFSET and CFG_SPACING, each under its own
+       write mask
+     - Lookup stage, every sample, used at the update stage
+     - ``start_offset`` (25), ``spacing`` (6)
+     - 1
+   * - DLL (``u_dll_table``)
+     - ``glj_dll``
+     - Lookup stage, tracking samples, used at the update stage
+     - ``gen`` (4), ``kind`` (1), ``unit_next`` (16), rate (24)
+     - 1
+   * - FLL (``u_fll_table``)
+     - ``i_fll_wr`` (glj_freq)
+     - As DLL
+     - ``gen``, ``kind``, ``unit_next``, correction (32)
+     - 2
+   * - Mode (``u_mode_table``)
+     - ``i_mode_wr`` (glj_ctrl)
+     - As DLL
+     - ``gen``, ``kind``, ``unit_next``, mode (1)
+     - 1
+   * - Integrator (``u_integ_ram`` in glj_dll)
+     - DLL update, two clocks after ``i_disc``
+     - With ``i_disc``, registered one clock before the update
+     - ``gen`` (4), ``unit_next`` (16), integrator (44)
+     - 2
+
+A loop table entry stores its unit index plus one (``unit_next``), formed
+on the write side, so the update stage only compares it with the context.
+The gen and kind checks are made on the read data at the update stage.
+
+The configuration and loop tables are written by other units, and a write is
+seen by the samples that reach ``i_head`` on later clocks. These tables need
+no forwarding. The context and integrator tables are read and written by their
+own pipelines and take the row of a write still in flight from a register. The
+forwarding paths are listed below.
+
+.. list-table:: Forwarding
+   :header-rows: 1
+
+   * - Table
+     - Same-channel distance
+     - Source
+     - Taken at
+   * - Context
+     - 1
+     - ``ctx_r``
+     - Update stage
+   * - Context
+     - 2
+     - ``ctx_far_r``
+     - Update stage
+   * - Integrator
+     - 1
+     - ``last_row_r``, the row being written
+     - Update
+   * - Integrator
+     - 2
+     - ``last_row_r``
+     - Read register, one clock before the update
+
+Table content is unknown after reset. The flags and rules that keep an
+unknown row from being used are listed below.
+
+.. list-table:: Rows after reset
+   :header-rows: 1
+
+   * - Table
+     - Protection
+   * - Context
+     - Only tracking samples read it, and a run begins with the start
+       sample, which writes a fresh context without reading
+   * - Configuration
+     - The glj_ctrl start sequence writes both fields before every arm
+       (glj_ctrl design, section 2.4)
+   * - DLL, FLL, mode
+     - ``written_r``, one flop per channel, cleared in reset and set by a
+       write. A row not written reads as no entry.
+   * - Integrator
+     - ``written_r`` as above. A row not written restarts the integrator.
+
+Each table has a simulation-only shadow copy in flops, and the assertions
+``a_context_read``, ``a_config_read``, ``a_read_row``, ``a_row_read`` and
+``a_row_written`` compare every row in use with it. They cover the
+forwarding paths and the case of a write on the clock of a read.
+
 3. Chip timing
 ==============
 
@@ -199,9 +307,10 @@ delta + 1 + r, and otherwise delta - 1. Because the DLL holds
 \|r\| <= 2^-3 sample per chip, 2 + r is at least one sample and at most one chip
 falls on a sample.
 
-This is the only single-clock recurrence. Its path is the three-way forwarding
-multiplexer, a 4-bit compare for the chip decision, the segment-end table
-match (an 8-bit and a 16-bit compare), a rate multiplexer and one 28-bit adder.
+This is the only single-clock recurrence in glj_interp. Its path is the
+three-way forwarding multiplexer, a 4-bit compare for the chip decision, the
+segment-end table match (an 8-bit and a 16-bit compare against the DLL table
+read data), a rate multiplexer and one 28-bit adder.
 The addend 1 + r is wired rather than added: with \|r\| < 1/2 sample, bit 24 of
 r + 2^24 is the inverted sign of r and the lower bits are r itself.
 
@@ -265,9 +374,9 @@ of the datapath are listed below.
 The last Horner step multiplies by mu/6 instead of dividing the coefficients
 by six, so the only inexact constant is 2^20/6. The largest difference from a
 double-precision evaluation seen in the tests is 1.3 LSB, with full-scale
-input. Because \|v\| <= 1.25 x 51154 < 2^16, the 18-bit clamp
-cannot act for 16-bit input and ``chip.sat`` stays low. The clamp is kept so a
-wider input would be flagged rather than wrapped. The flag is per chip and glj_track
+input. Because \|v\| <= 1.25 x 51154 < 2^16, the 18-bit clamp cannot act for
+16-bit input and ``chip.sat`` stays low. The clamp is kept so a wider input
+would be flagged rather than wrapped. The flag is per chip and glj_track
 collects it over the segment, so the context keeps none.
 
 5. Segments, intervals and outputs
@@ -313,12 +422,12 @@ sample of the channel on.
 6.1 Application
 ---------------
 
-Each table holds one entry per channel in flops with a valid bit that is
-cleared in reset. A write replaces the channel's entry. The entry is read at the
-lookup stage, where its generation and kind are compared with the sample's, and
-the unit index is compared in the update stage. The rules applied on the sample
-that evaluates the last chip of segment s are listed below, where k = s - 1
-and i is the interval index of the ending interval.
+Each table holds one entry per channel (section 2.2). A write replaces the
+channel's entry. The entry is read at the lookup stage, and its generation,
+kind and unit index are compared with the sample's in the update stage. The
+rules applied on the sample that evaluates the last chip of segment s are
+listed below, where k = s - 1 and i is the interval index of the ending
+interval.
 
 .. list-table:: Table application at a segment end
    :header-rows: 1
@@ -370,8 +479,9 @@ shift. The integrator is clamped to the same range as the rate to avoid
 windup. It restarts at zero on the first discriminator of a generation, and on
 a segment 0 unless that segment follows the channel's own segment 65535. The
 table write {gen, segment, seg_unit, r} leaves four clocks after the
-discriminator. The integrators and their tags are flops, and a tag valid bit
-per channel is cleared in reset.
+discriminator. The integrators and their tags are kept in the integrator
+table of section 2.2, whose recurrence (forwarding multiplexer, tag
+compares, a 45-bit add and the clamp) closes in one clock.
 
 The discriminator slope is about 0.48 per chip of timing error at the default
 spacing, and a rate r moves the chips by 128 r chips per segment. The
@@ -414,8 +524,8 @@ the record comparison is 8.7 units, so the reset gains stay at 1024 and 4096.
 =================
 
 The unit was synthesized alone with the project's OpenROAD settings (32
-channels, context in register-file macros) and timed after floorplan, before
-placement, at the slow corner. The results are listed below.
+channels, every table in register-file macros) and timed after floorplan,
+before placement, at the slow corner. The results are listed below.
 
 .. list-table:: Synthesis of glj_interp
    :header-rows: 1
@@ -423,14 +533,17 @@ placement, at the slow corner. The results are listed below.
    * - Item
      - Result
    * - Cells
-     - About 160,000, of which 57,000 in the 18 Farrow multipliers and
-       32,000 in the half-band
-   * - Context RAM
-     - 12 fakeregfile_32x46 tiles
+     - 126,275, of which 74,700 in the three Farrow points and 32,300 in
+       the half-band
+   * - Flops
+     - 13,932 DFF cells
+   * - Macros
+     - 19 fakeregfile_32x46 tiles (section 2.2)
    * - Worst setup slack
-     - +0.94 ns, on an input path with 30 % input delay
-   * - Worst register-to-register slack
-     - +1.22 ns, in a 23 x 17 Farrow multiplier
+     - +0.60 ns, from ``i_cfg_wr`` to the configuration table write
+       enable, with 30 % input delay
+   * - Worst slack into the top-level registers of glj_interp
+     - +1.08 ns
 
 8. Verification
 ===============
@@ -479,6 +592,15 @@ are listed below.
      - Pass
    * - interp_small
      - ``NUM_CHANNELS = 3``, track
+     - Pass
+   * - interp_dll
+     - glj_dll alone against the DLL rule of section 6.2, discriminators
+       of one to four channels on consecutive clocks (same-channel
+       distances 1, 2 and 3, each over 1000 times), new generations, new
+       runs, unit jumps and the wrap, clamped values, reset under traffic
+     - Pass
+   * - interp_dll_macros
+     - The same with the integrator table in register-file macros
      - Pass
 
 The bias tests run four channels on a noise-free pilot of 256 random QPSK
