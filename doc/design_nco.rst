@@ -28,8 +28,9 @@ After the sample the phase advances by
 
    f_n = CH_NCO_FREQ + fll_corr,
 
-where ``fll_corr`` travels with the sample from ``glj_interp``. The sum is
-formed on the read clock, so the update itself is one 32-bit add behind the
+where ``fll_corr`` travels with the sample from ``glj_interp``. The frequency
+word arrives from its table on the update clock, so the update is one
+three-input 32-bit add (a carry-save stage and one adder) behind the
 forwarding multiplexer. Samples of an inactive channel (``sb.active`` low)
 neither use nor write the phase.
 
@@ -39,11 +40,47 @@ distance 2 from the register behind it, because the RAM returns the old value
 on the clock of a write. Both selects are decided on the read clock and
 registered.
 
-``CH_NCO_FREQ`` is kept as a pipeline copy of 32 words in flops, written by
-``i_cfg_wr`` with field ``CFG_NCO_FREQ`` and cleared by reset. A write is seen
-by every sample that reaches ``i_interp`` on a later clock.
+``CH_NCO_FREQ`` is kept as a pipeline copy in the frequency table, written
+by ``i_cfg_wr`` with field ``CFG_NCO_FREQ``. A write is seen by every sample
+that reaches ``i_interp`` on a later clock, so the table needs no forwarding.
+Its content is unknown after reset. A flag per channel (``freq_written_r``)
+is cleared in reset and set by a write, and a row that has not been written
+reads as zero, the reset value of the register.
 
-1.2 Cosine and sine
+1.2 Tables
+----------
+
+Both tables are ``glj_ram_1r1w`` of one row per channel and take one
+fakeregfile_32x46 tile each with ``GLJ_MACROS`` and 32 channels. They are
+listed below.
+
+.. list-table:: Tables of glj_nco
+   :header-rows: 1
+
+   * - Table
+     - Writer
+     - Read
+     - Bits
+     - Forwarding
+     - After reset
+   * - Phase (``u_phase_ram``)
+     - Write-back, clock 2
+     - Clock 0, every sample, used at clock 1
+     - 32
+     - Distance 1 from ``write_phase_r``, distance 2 from
+       ``retire_phase_r``
+     - The start sample uses zero and writes the row
+   * - Frequency (``u_freq_ram``)
+     - ``i_cfg_wr``
+     - Clock 0, every sample, used at clock 1
+     - 32
+     - None
+     - ``freq_written_r``
+
+The assertion ``a_freq_read`` compares every frequency in use with a
+simulation-only shadow copy in flops.
+
+1.3 Cosine and sine
 -------------------
 
 The phase is rounded to 20 bits, which gives a 2-bit quadrant, an 8-bit table
@@ -63,7 +100,7 @@ result is a signed 19-bit value in units of 2^-17. The table module
 ``glj_sincos_table`` is written by ``scripts/gen_sincos.py``, which also
 checks that no interpolated value passes full scale.
 
-1.3 Derotation
+1.4 Derotation
 --------------
 
 Each of the three lanes (early, prompt, late) forms
@@ -80,7 +117,7 @@ A chip never occurs in acquire, so on an acquire sample (``sb.acq``) the early
 lane takes the input sample instead, sign-extended to 18 bits. Its result is
 ``o_nco.acq_sample`` in input LSB units, which cannot saturate.
 
-1.4 Pipeline
+1.5 Pipeline
 ------------
 
 The stages are listed in the following table, counted from the clock on which
@@ -92,10 +129,10 @@ the sample is at ``i_interp``.
    * - Clock
      - Work
    * - 0
-     - Phase read, frequency sum, forwarding selects, acquire sample into
+     - Phase and frequency reads, forwarding selects, acquire sample into
        the early lane
    * - 1
-     - Forwarding multiplexer, phase add
+     - Forwarding multiplexer, phase plus frequency plus correction
    * - 2
      - Write-back, phase rounding and quadrant fold
    * - 3
@@ -113,7 +150,7 @@ the sample is at ``i_interp``.
    * - 10
      - ``o_nco`` valid
 
-1.5 Accuracy
+1.6 Accuracy
 ------------
 
 The phasor error \|(cos + j sin) - 2^17 e^{j 2 pi theta}\| is below 2 LSB of
@@ -161,13 +198,15 @@ it, and takes the largest bin of the flat-top windowed residual against the
 fitted carrier. A tone that does not fall on a bin therefore cannot hide a
 spur under its own window leakage.
 
-1.6 Implementation
+1.7 Implementation
 ------------------
 
-Synthesized on its own at the slow corner, ``glj_nco`` is 51,000 cells after
-floorplan with a worst setup slack of 780 ps at 2,604 ps. The twelve
-derotation multipliers account for 28,400 of the cells. The phase RAM is
-1,024 bits and stays in flops with ``GLJ_MACROS``.
+Synthesized on its own at the slow corner with the frequency copy still in
+flops, ``glj_nco`` was 51,000 cells after floorplan with a worst setup slack
+of 780 ps at 2,604 ps. The twelve derotation multipliers account for 28,400
+of the cells. With ``GLJ_MACROS`` the phase and frequency tables now take one
+fakeregfile_32x46 tile each, and the unit has not been synthesized again
+since.
 
 2. Ports
 ========
@@ -217,5 +256,5 @@ The unit tests are listed in the following table. Both run in ``make test``.
        saturation and the flag, pass-through of every other field, the
        latency, and reset in mid-traffic
    * - ``nco_sfdr``
-     - ``glj_nco_sincos`` alone for the 22 words of section 1.5, FFT in the
+     - ``glj_nco_sincos`` alone for the 22 words of section 1.6, FFT in the
        testbench, fails below 90 dBc or above 2 LSB of phasor error
