@@ -403,13 +403,13 @@ about 0.19 dB, so the last of them can land just outside 0.25 dB.
 1.11 Implementation
 -------------------
 
-Synthesized on its own at the slow corner with every table in flops,
-``glj_agc`` was 47,500 cells after floorplan with a worst setup slack of
-1,063 ps at 2,604 ps. The pending words and counters accounted for 14,300
-cells and the context RAM for 11,600. These figures were taken before the
-realignment flags, the step test and the clip term were added (about 750
-flops and four adders) and before the tables of section 1.8 moved to
-register file tiles, and have not been repeated.
+Synthesized on its own at the slow corner (``make synth-default`` with
+``SYNTH_TOP=glj_agc``), ``glj_agc`` is 26,903 cells and six
+``fakeregfile_32x46`` tiles after floorplan, of which 2,752 cells are flops.
+The worst setup slack is 1,024 ps at 2,604 ps, on a path from the
+configuration input through the top level. Each table path has at least
+1,126 ps of slack. The pending words, arbiter and counters of
+``glj_agc_words`` account for 8,869 cells.
 
 2. Ports
 ========
