@@ -406,9 +406,9 @@ about 0.19 dB, so the last of them can land just outside 0.25 dB.
 Synthesized on its own at the slow corner (``make synth-default`` with
 ``SYNTH_TOP=glj_agc``), ``glj_agc`` is 26,903 cells and six
 ``fakeregfile_32x46`` tiles after floorplan, of which 2,752 cells are flops.
-The worst setup slack is 1,024 ps at 2,604 ps, on a path from the
-configuration input through the top level. Each table path has at least
-1,126 ps of slack. The pending words, arbiter and counters of
+The worst setup slack is 1,024 ps at 2,604 ps, on a path that ends in the
+top level of the unit, and the paths into and out of the three RAM wrappers
+of ``glj_agc`` have at least 1,157 ps. The pending words, arbiter and counters of
 ``glj_agc_words`` account for 8,869 cells.
 
 2. Ports
