@@ -121,18 +121,19 @@ N = 32, T_N = 33.5 NCO units, frequencies in 2^-40 cycle per sample).
      - -29,234,982
      - 36.1 NCO units
 
-Both intervals follow the step down by 30 dB at index 101,000. Interval 5
-of channel 21 starts 112 samples after it and interval 6 of channel 14 about
-15,500 samples after it. In runs of the same draws alone, the segments that
-end just after the step measure \|E\| + \|L\| of 5.0 and 16.9 (channel 21)
-and 16.7 (channel 14). There 1 LSB moves D by up to 0.4 and 0.12, and the
-chip times of the later segments by up to 0.05 and 0.015 sample. The
-differences are therefore of the kind that the magnitude accuracy of 1 LSB
-in section 7.1 of the specification permits and that T_N does not cover
-(verification plan, section 3.2). Neither the specification nor the model
-shows a fault of the design. The other 894 records of the four runs agree,
-with the worst frequency difference at 15.0 and 18.0 NCO units for blocks of
-256 and 512 samples.
+Both intervals follow the step down by 30 dB at index 101,000, and each
+holds segments with small early and late magnitudes. Interval 5 of
+channel 21 starts 112 samples after the step, and its segments 196 and 197
+measure \|E\| + \|L\| of 10.2 and 4.5, where 1 LSB moves D by up to 0.2
+and 0.44. Interval 6 of channel 14 holds segment 243 (last index 125,932)
+with \|E\| + \|L\| of 63.6, where 1 LSB moves D by up to 0.03. The DLL
+turns such a change into chip times that differ by up to 0.055 and
+0.004 sample. The differences are therefore of the kind that the magnitude
+accuracy of 1 LSB in section 7.1 of the specification permits and that T_N
+does not cover (verification plan, section 3.2). Neither the specification
+nor the model shows a fault of the design. The other 894 records of the four
+runs agree, with the worst frequency difference at 15.0 and 18.0 NCO units
+for blocks of 256 and 512 samples.
 
 2. Conditions
 =============
