@@ -204,9 +204,9 @@ spur under its own window leakage.
 Synthesized on its own at the slow corner with the frequency copy still in
 flops, ``glj_nco`` was 51,000 cells after floorplan with a worst setup slack
 of 780 ps at 2,604 ps. The twelve derotation multipliers account for 28,400
-of the cells. With ``GLJ_MACROS`` the phase and frequency tables now take one
-fakeregfile_32x46 tile each, and the unit has not been synthesized again
-since.
+of the cells. These figures were taken with the frequency copy in flops.
+With ``GLJ_MACROS`` the phase and frequency tables take one fakeregfile_32x46
+tile each.
 
 2. Ports
 ========
