@@ -510,3 +510,12 @@ each caught by acq_search.
 For a very small window the peak and its neighbours are a large part of the
 noise sum, so a pilot found at the right position may still fall below the
 threshold (W = 1 gives at most 3 cells).
+
+Detection at the conditions of use case 3 is measured on ``glj_top`` by
+``make uc3`` and ``make uc3_long`` and set against a NumPy Monte Carlo of the
+specified arithmetic (``make acq_mc``), as the measured accuracy document
+describes in its section 6. The RTL agrees with that Monte Carlo. Of the
+fixed-point steps only the 4-bit capture costs a measurable 0.05 dB at the
+reset setpoint, which puts the noise deviation at 2.01 steps. The straddle
+weight, the straddle rounding and the threshold rounding each stay within
+0.004 dB.

@@ -348,42 +348,88 @@ start. Only seed 1 has been run.
 6. Blind acquisition
 ====================
 
-Use case 3 is measured on ``glj_top`` in Verilator by ``make uc3``. Each
-trial programs one channel, writes START_ACQ and judges the channel's first
-acquisition record. A trial is acquired when the record is detected and the
-position of peak 0 lies within half a chip of the true code phase at S0, on
-the circle of the period. Every noise-only search that is detected counts as
-a false alarm. ``make uc3`` prints both counts with PASS or FAIL and appends
-them to ``build/vuc3/results.txt``. It takes 6 to 9 minutes with two
-simulations in parallel on the shared machine. The figures of the last run
-(seed 1) are listed below with the predictions of section 6.2.
+Use case 3 is measured on ``glj_top`` in Verilator. Each trial programs one
+channel, writes START_ACQ and judges the channel's first acquisition record.
+A trial is acquired when the record is detected and the position of peak 0
+lies within half a chip of the true code phase at S0, on the circle of the
+period. Every noise-only search that is detected counts as a false alarm.
+Every trial draws its carrier offset uniformly within ±2 kHz, the residual
+that use case 1 leaves after a donor change, and the NCO stays at 0 Hz, so
+the whole offset reaches the capture.
+
+``make uc3`` runs 100 trials and 100 noise-only searches on seed 1 and
+judges the two counts against the targets. ``make uc3_long`` runs 1,000 of
+each on seed 2, so its draws are independent of those of ``make uc3``, and
+gives both probabilities with 95 % Clopper-Pearson intervals. It runs
+outside CI. Both print their figures with PASS or FAIL and append them to
+``results.txt`` in their build directories (``build/vuc3`` and
+``build/vuc3_long``). A simulation of 50 trials takes about 150 s of CPU time
+with the pilot and 90 s without, so ``make uc3`` needs about 8 CPU-minutes and
+``make uc3_long`` about 80.
+The figures are listed below with the Monte Carlo of
+section 6.3 and the theory of section 6.2.
 
 .. list-table:: Acquisition figures
    :header-rows: 1
 
    * - Figure
      - Target
-     - Measured
-     - Predicted
+     - Measured or predicted
+     - Make target
    * - Trials acquired in one dwell, of 100
      - at least 95
-     - 95 (PASS)
-     - 96.2 (analytic), 96.9 (Monte Carlo)
+     - 99 (PASS)
+     - ``make uc3``
    * - False alarms in 100 noise-only searches
      - at most 1
      - 1 (PASS)
-     - 0.99 (independent cells), 0.90 (Monte Carlo)
+     - ``make uc3``
    * - Position of peak 0 less the true code phase, detected trials
      - within half a chip
-     - +0.0004 chip mean, -0.225 to +0.229 chip
-     - 0 mean, within a quarter chip
+     - +0.0070 chip mean, 0.278 chip worst
+     - ``make uc3``
+   * - Probability of acquisition in one dwell
+     - 0.95
+     - 955 of 1,000 = 0.955 (0.940 to 0.967)
+     - ``make uc3_long``
+   * - False-alarm probability per search
+     - 0.01
+     - 7 of 1,000 = 0.0070 (0.0028 to 0.0144)
+     - ``make uc3_long``
+   * - Probability of acquisition, sample-level Monte Carlo of the
+       specified design, 1,000 searches
+     -
+     - 0.951 (0.936 to 0.963)
+     - ``make acq_mc``
+   * - False-alarm probability, the same Monte Carlo
+     -
+     - 0.007 (0.003 to 0.014)
+     - ``make acq_mc``
+   * - Probability of acquisition, theory of the best cell
+     -
+     - 0.955
+     - ``make acq_theory``
+   * - False-alarm probability, theory of independent cells
+     -
+     - 0.0099
+     - ``make acq_theory``
 
-The target is met on seed 1 with no margin. Each of the five misses has its
-peak 0 within half a chip of the true phase, with E0 · cells / noise sum from
-2.347 to 2.551, below the threshold of 2.578. At the predicted probabilities
-a run of 100 trials falls below 95 acquisitions once in 6 (analytic) to once
-in 11 (Monte Carlo), and a correct design raises more than one false alarm in
-100 searches about once in 4.
+The Monte Carlo intervals are Wilson score intervals at 95 %. The figures of
+``make uc3_long`` come from a complete run with 25 trials per simulation
+(``UC3_LONG_CHUNK=25``). Its acquisition and false-alarm probabilities lie
+inside the intervals of the Monte Carlo, and the theory lies inside the
+interval of the run. The position error of its 955 detections was +0.0028 chip
+on average and 0.329 chip at worst.
+
+With offsets up to ±2 kHz the design as specified acquires with a
+probability close to 0.95, so the count target of 100 trials has no margin.
+At a probability of 0.951 a run of 100 trials falls below 95 acquisitions
+with probability 0.37, and at a false-alarm probability of 0.007 a run
+raises more than one false alarm with probability 0.16. The pass of
+``make uc3`` on seed 1 (99 acquired) is therefore not evidence of margin.
+The one miss of that run (trial 73, 1,400 Hz) had its peak 0 at the true
+phase with E0 · cells / noise sum at 2.412, below the threshold of 2.578.
+The false alarm (trial 52) reached 2.702.
 
 6.1 Conditions
 --------------
@@ -398,8 +444,8 @@ The trial conditions are listed below.
    * - Ec/N0
      - -20 dB, AWGN shaped by the channelizer's RRC filter
    * - Carrier offset
-     - 0 Hz with a random phase, ``CH_NCO_FREQ`` = 0. The requirements give
-       no offset range for acquisition.
+     - Uniform within ±2 kHz (``UC3_CARRIER``, default 2000) with a random
+       phase, ``CH_NCO_FREQ`` = 0
    * - Code
      - Full-period LFSR pair of degree 12 to 18 (4,095 to 262,143 chips), no
        code Doppler
@@ -413,17 +459,49 @@ The trial conditions are listed below.
      - Reset values, except ``ACQ_CFG`` = 0 (no retry, no re-acquisition).
        ``ACQ_THRESHOLD`` keeps its reset value 0x2940.
    * - Noise-only searches
-     - The same draws with the pilot switched off, 100 trials
+     - Draws of their own with the pilot switched off, as many as the
+       trials
 
-Up to 32 channels are started in one batch with the input held. After
-4,096 clocks every channel takes one sample in channel order, so the channels
-join the queue in that order, and the batch then shares the stream in random
-runs for 4,096 clocks, which makes S0 differ from S_A. The channel at the head
-of the queue is then fed alone until 9,216 of its samples have passed since
-the search ahead of it ended, and the input rests during the search. A
-detected channel is stopped after its record, so the handoff is not part of
-these runs. Each record is also checked for its attempt number, for h0
-against S0 and S_A, and for the index of the started event.
+Every draw of a trial, the carrier included, comes from the trial's own
+seed, so a trial is the same in every run of the same seed, and the offset
+range does not change the other draws. Up to 32 channels are started in one
+batch with the input held. After 4,096 clocks every channel takes one sample
+in channel order, so the channels join the queue in that order, and the batch
+then shares the stream in random runs for 4,096 clocks, which makes S0 differ
+from S_A. The channel at the head of the queue is then fed alone until 9,216
+of its samples have passed since the search ahead of it ended, and the input
+rests during the search. A detected channel is stopped after its record, so
+the handoff is not part of these runs. Each record is also checked for its
+attempt number, for h0 against S0 and S_A, and for the index of the started
+event.
+
+The make variables are listed below.
+
+.. list-table:: Make variables of the acquisition runs
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Content
+   * - ``UC3_SEED``, ``UC3_JOBS``
+     - 1, 2
+     - Seed and parallel simulations of ``make uc3``
+   * - ``UC3_CARRIER``
+     - 2000
+     - Carrier offset bound in Hz of every run and of the Monte Carlo
+   * - ``UC3_LONG_SEED``, ``UC3_LONG_JOBS``
+     - 2, 4
+     - Seed and parallel simulations of ``make uc3_long``
+   * - ``UC3_LONG_TRIALS``, ``UC3_LONG_CHUNK``
+     - 1,000, 50
+     - Trials of each kind and trials per simulation of ``make uc3_long``
+   * - ``ACQ_MC_SEARCHES``, ``ACQ_MC_JOBS``
+     - 2,000, 4
+     - Searches of each kind and processes of ``make acq_mc``
+
+A run that had to be stopped is judged from the trial logs it left with
+``dv/acquisition/acquisition.py --from-logs`` and the arguments of the run.
+Only whole log lines count, and the run then fails as incomplete.
 
 6.2 Theory
 ----------
@@ -452,19 +530,164 @@ RRC as the pilot and a whitening filter would reach 1.22 times it.
      - +0.18, +0.01
    * - 4-bit capture with shift 11
      - -0.05
-   * - Carrier of 2 kHz over a 256-chip dump (0 Hz in the runs)
+   * - Carrier of 2 kHz over a 256-chip dump
      - -0.26
+   * - Carrier uniform within ±2 kHz, mean over the offset
+     - -0.08
 
 With 16 dumps a cell energy over its noise mean follows a noncentral
 chi-square distribution of 32 degrees of freedom. Averaged over the true
-offset, the best cell within half a chip crosses the threshold with
-probability 0.962 at 0 Hz and 0.938 at 2 kHz. A Monte Carlo of 2,000 whole
-searches at the correlator level, which keeps the correlation of neighbouring
+offset, the best cell within half a chip crosses the threshold and stays
+above every noise cell with probability 0.962 at 0 Hz, 0.938
+at 2 kHz and 0.955 averaged over a carrier uniform within ±2 kHz
+(Simpson's rule on five offsets). A Monte Carlo of 2,000 whole searches at
+the correlator level at 0 Hz, which keeps the correlation of neighbouring
 cells and the window's own noise floor, detects with probability 0.973 and
 raises a false alarm with probability 0.009 per search.
 
-6.3 Design against the specification
+6.3 Sample-level Monte Carlo
+----------------------------
+
+``make acq_mc`` runs ``dv/theory/acq_theory.py --monte-carlo``, a NumPy
+model of whole searches that shares no code with the RTL or with the
+reference model. It draws a random chip sequence for I and Q, places the
+pilot with the unit-energy RRC of the channelizer, adds RRC-shaped noise at
+the level and Ec/N0 of section 6.1 and applies the carrier offset. The
+fixed-point steps of the design follow, each one switchable:
+
+* input: rounding and saturation to the 16-bit input samples,
+* derotation: an NCO at a random frequency within ±1 MHz, with sine and
+  cosine rounded to 2^-17 and the products rounded half up as in section 6.3
+  of the specification (the runs have ``CH_NCO_FREQ`` = 0, where the
+  derotation is exact),
+* capture: the 4-bit quantiser of section 11.2 of the specification with
+  shift 11,
+* straddle weight: 19/64 in place of 0.29531, the weight that gives a
+  straddle cell the noise mean of an ordinary cell,
+* straddle floor: the straddle energy of each dwell rounded down,
+* threshold: 0x2940 in Q4.12 in place of the exact quantile 2.578033.
+
+With every step off, the correlators are exact and the cells, batches, noise
+sum, threshold rule and peak 0 are those of section 11.3 of the
+specification. The correlators of all 2,048 hypotheses and 16 dwells are
+formed by FFT. Peak 0 is the first cell of largest energy in hypothesis
+order, which is the cell the specified peak list ranks first. The
+configurations of a run see the same codes, noise and offsets, so their
+differences are paired.
+
+The loss of each effect is listed below from a run of 1,000 signal and
+1,000 noise-only searches (``make acq_mc ACQ_MC_SEARCHES=1000``). The
+ideal configuration has every fixed-point step off and the carrier on. A
+change in acquisitions counts the searches gained less the searches lost
+against the ideal configuration. The SNR is the mean energy of the best cell
+within half a chip over the mean cell, less one, against the ideal
+configuration.
+
+.. list-table:: Losses of the specified design, 1,000 searches
+   :header-rows: 1
+
+   * - Configuration
+     - Acquired
+     - False alarms
+     - Change in acquisitions
+     - SNR (dB)
+   * - Ideal
+     - 957
+     - 5
+     - 0
+     - 0.000
+   * - Design, every step on
+     - 951
+     - 7
+     - -6
+     - -0.054
+   * - Ideal with the 4-bit capture only
+     - 951
+     - 7
+     - -6
+     - -0.050
+   * - Ideal with the straddle weight only
+     - 957
+     - 5
+     - 0
+     - -0.004
+   * - Ideal with input rounding, derotation, straddle floor or threshold
+       rounding only
+     - 957
+     - 5
+     - 0
+     - 0.000
+   * - Design without the 4-bit capture
+     - 957
+     - 5
+     - 0
+     - -0.004
+   * - Design without the carrier offset
+     - 968
+     - 7
+     - +11
+     - +0.030
+   * - Design with shift 10 (noise deviation 4.02 steps)
+     - 945
+     - 6
+     - -12
+     - -0.059
+   * - Design with shift 12 (noise deviation 1.00 step)
+     - 937
+     - 7
+     - -20
+     - -0.203
+   * - Design with a step of 2/3 of 2^11 (noise deviation 3.01 steps), a
+       separate run of the same draws
+     - 953
+     - 6
+     - -4
+     - -0.029
+
+The 4-bit capture is the only fixed-point step with a measurable loss, 0.05
+dB and 6 of 1,000 acquisitions. It changes 2 of the 1,000 noise-only
+searches as well. The carrier offset costs 0.08 dB on average and 17 of
+1,000 acquisitions against the design at 0 Hz. Every other step is within
+0.004 dB and changes no decision. Shift 11 is the best power-of-two step for
+this level, so the capture loss is a property of the specified quantiser and
+not of the design. A step of 2/3 of 2^11, which would need a change of
+section 11.2 of the specification and a multiply by 3 in the capture, would
+recover 0.025 dB and 2 of 1,000 acquisitions.
+
+6.4 Design against the specification
 ------------------------------------
+
+The RTL trials are compared with the design configuration of the Monte
+Carlo through the statistic E0 · cells / noise sum, which carries more
+information than the decisions. ``make acq_mc`` reads the trial logs of
+``build/vuc3`` and ``build/vuc3_long`` for this. The comparison is listed
+below.
+
+.. list-table:: RTL trials against the sample-level Monte Carlo
+   :header-rows: 1
+
+   * - Statistic
+     - RTL
+     - Monte Carlo
+     - Difference (95 %)
+     - Kolmogorov-Smirnov p
+   * - E0 · cells / noise sum, signal trials, mean
+     - 3.561 over 1,100
+     - 3.581 over 1,000
+     - -0.020 ± 0.052
+     - 0.61
+   * - E0 · cells / noise sum, noise-only searches, mean
+     - 2.122 over 1,100
+     - 2.121 over 1,000
+     - +0.002 ± 0.012
+     - 0.74
+
+The RTL and the Monte Carlo agree within the statistical error, so the
+design loses nothing against the specification beyond the specified
+fixed-point steps, and the RTL of glj_acq was left unchanged. A design that
+matched the specification bit for bit was already shown by the unit tests
+of section 5 of the glj_acq design description, and these runs add that the
+specified arithmetic costs 0.05 dB in all.
 
 The first runs found the positions of every peak a quarter chip above the
 true code phase (mean +0.250 chip, trial 49 on channel 17 at 15255.00 chip
@@ -472,13 +695,9 @@ against 15254.52). The design reported the half-chip of each hypothesis,
 while a cell matches best a pilot a quarter chip earlier because the replica
 holds each chip for two samples. Section 11.3 of the specification now gives
 the positions as 2H - 1 quarter-chips for a cell and 2H - 2 for a straddle,
-and the figures above are from the corrected design. A run with carrier
-offsets uniform within ±2 kHz (``make uc3 UC3_CARRIER=2000``), made before
-the correction, detected 99 trials and acquired 97, the two misses lying
-0.506 and 0.528 chip from the true phase.
+and the figures above are from the corrected design.
 
 The same runs found S_A one or two samples after the channel's next sample
 when samples followed START_ACQ within a few clocks. The start is loaded in
 15 clocks, which section 5.6 of the specification now states, and the runs
 wait 4,096 clocks after the last START_ACQ, so every start index is known.
-
