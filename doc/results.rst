@@ -638,7 +638,8 @@ configuration.
      - -20
      - -0.203
    * - Design with a step of 2/3 of 2^11 (noise deviation 3.01 steps), a
-       separate run of the same draws
+       separate run of the same draws (``acq_theory.py --monte-carlo 1000
+       --only design "design with step 2/3"``)
      - 953
      - 6
      - -4
