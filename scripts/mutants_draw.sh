@@ -5,7 +5,9 @@
 # ============================================================================
 #
 # Usage: mutants_draw.sh [COUNT]            first draw, writes the table
-#        mutants_draw.sh --add REV COUNT    adds rows on lines changed since REV
+#        mutants_draw.sh --add REV COUNT [CONTROL]
+#                                           adds rows on lines changed since REV,
+#                                           CONTROL of them control lines
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -15,12 +17,14 @@ since=
 if [[ ${1:-} == --add ]]; then
   since=$2
   count=$3
+  control=${4:-$((count / 2))}
   if [[ ! -s $table ]]; then
     echo "mutants_draw: $table does not exist; draw it first" >&2
     exit 1
   fi
 else
   count=${1:-30}
+  control=$((count / 2))
   if [[ -s $table ]]; then
     echo "mutants_draw: $table exists; rows are only added, never redrawn" >&2
     exit 1
@@ -59,10 +63,9 @@ while IFS=$'\t' read -r file line; do
 done < <(grep -vE '^rtl/(ctrl|head)/' "$work/candidates") >> "$work/control"
 grep -vxF -f "$work/control" "$work/candidates" > "$work/data" || true
 
-half=$((count / 2))
 {
-  shuf -n "$half" --random-source=<(yes "$seed") "$work/control" | sed 's/$/\tcontrol/'
-  shuf -n "$((count - half))" --random-source=<(yes "$seed") "$work/data" | sed 's/$/\tdata/'
+  shuf -n "$control" --random-source=<(yes "$seed") "$work/control" | sed 's/$/\tcontrol/'
+  shuf -n "$((count - control))" --random-source=<(yes "$seed") "$work/data" | sed 's/$/\tdata/'
 } > "$work/drawn"
 
 if [[ -n $since ]]; then
