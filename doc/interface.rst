@@ -26,6 +26,38 @@ are low. The first clock edge with ``i_rst_n`` high may carry a sample, an
 APB access and an output transfer. After reset every channel is idle, every
 sample index is zero and every register holds its reset value.
 
+Per-channel configuration and loop state is held in register-file RAMs
+whose content is unknown after reset. Only the per-channel state in the
+following table is reset. A RAM row is used only after a start or a write
+has initialised it, and a flag of the table says which rows have been, so no
+unknown value reaches a record, a gain word or PRDATA.
+
+.. list-table:: Per-channel state that is reset
+   :header-rows: 1
+
+   * - Unit
+     - State
+     - Reset value
+   * - ``glj_head``
+     - Sample index, run mode, generation, armed flag
+     - 0, off, 0, not armed
+   * - ``glj_ctrl``
+     - Channel state, generation, lock count, AGC enable, pending stop,
+       handoff and re-acquisition flags, start queue marks, acquisition
+       search flag, configuration and gain written flags
+     - Idle, 0, 0, disabled, clear
+   * - ``glj_agc``
+     - Run flag, realignment pending flag, run epoch, pending gain word
+       flags, late and replaced word counters
+     - Clear, 0
+   * - ``glj_interp``, ``glj_nco``
+     - Written flags of the loop tables, the DLL integrator table and the
+       NCO frequency table
+     - Clear
+   * - ``glj_freq``
+     - Written flags of the segment state table
+     - Clear
+
 The parameters of ``glj_top`` are listed below. The shipped builds are the
 default build and the build with ``ACQ_EN = 0`` and ``FLL_EN = 0``.
 

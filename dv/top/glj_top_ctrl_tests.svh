@@ -1991,6 +1991,35 @@ class glj_top_ctrl_tests extends glj_top_tests;
     check_generations(b, "rec_order");
   endtask
 
+  // A mode entry of an old run must not switch a run whose generation has
+  // wrapped to the same value, eight stop and start pairs later
+  task gen_alias();
+    int rounds;
+    int ch;
+    bit [MAX_CHANNELS-1:0] one;
+    glj_channel_config settings;
+    ch = 3 % num_channels;
+    one = 32'd1 << ch;
+    setup();
+    settings = directed(ch, 10, 0, 800.0, 10.0);
+    program_channel(ch);
+    env.order(ORDER_RUNS, one, 1.0, 1, 16);
+    env.wait_cycles(300);
+    start(ch, 300);
+    wait_records(one, 2, 400000, "gen_alias");
+    env.write(bank(ch, CH_COMMAND), CMD_STOP);
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 7;
+    for (int round = 0; round < rounds; round++) begin
+      start(ch, 3000);
+      env.write(bank(ch, CH_COMMAND), CMD_STOP);
+    end
+    env.write(REG_LOCK_CFG, (64 << 16) | (12 << 8) | 16);
+    start(ch, 300);
+    wait_more_tracks(ch, 3, 400000, "gen_alias, last run");
+    drain();
+    check_generations(ch, "gen_alias");
+  endtask
+
   // ==========================================================================
   // Dispatch
   // ==========================================================================
@@ -1999,7 +2028,7 @@ class glj_top_ctrl_tests extends glj_top_tests;
     case (name)
       "reprogram", "reset_all", "start_arm", "restarts", "apb_reads", "gain_backpressure",
           "rec_overflow", "irq", "start_acq_refused", "start_acq_next", "agc_handoff",
-          "restarts_acq", "rec_order": begin
+          "restarts_acq", "rec_order", "gen_alias": begin
         if (!polys.load(POLY_FILE)) begin
           error($sformatf("cannot read %s", POLY_FILE));
           return;
@@ -2023,6 +2052,7 @@ class glj_top_ctrl_tests extends glj_top_tests;
       "agc_handoff": agc_handoff();
       "restarts_acq": restarts_acq();
       "rec_order": rec_order();
+      "gen_alias": gen_alias();
       default: irq();
     endcase
   endtask

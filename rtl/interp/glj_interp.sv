@@ -59,6 +59,7 @@ module glj_interp
 
   logic                 lookup_en;
   logic                 update_en;
+  logic                 update_start;
   logic                 ctx_wr_en_r;
   logic      [CH_W-1:0] ctx_wr_ch_r;
 
@@ -163,26 +164,30 @@ module glj_interp
       .NUM_CHANNELS(NUM_CHANNELS),
       .VALUE_W     (RATE_W)
   ) u_dll_table (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wr      (dll_wr),
-      .i_rd_en   (lookup_en),
-      .i_rd_index(head_index),
-      .i_rd_gen  (head_r.sb.gen),
-      .o_lookup  (dll_lookup)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr         (dll_wr),
+      .i_clear      (update_start),
+      .i_clear_index(index_t'(head_r.sb.ch)),
+      .i_rd_en      (lookup_en),
+      .i_rd_index   (head_index),
+      .i_rd_gen     (head_r.sb.gen),
+      .o_lookup     (dll_lookup)
   );
 
   glj_interp_table #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .VALUE_W     ($bits(glj_loop_e))
   ) u_mode_table (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wr      (i_mode_wr),
-      .i_rd_en   (lookup_en),
-      .i_rd_index(head_index),
-      .i_rd_gen  (head_r.sb.gen),
-      .o_lookup  (mode_lookup)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr         (i_mode_wr),
+      .i_clear      (update_start),
+      .i_clear_index(index_t'(head_r.sb.ch)),
+      .i_rd_en      (lookup_en),
+      .i_rd_index   (head_index),
+      .i_rd_gen     (head_r.sb.gen),
+      .o_lookup     (mode_lookup)
   );
 
   if (FLL_EN) begin : g_fll_table
@@ -190,13 +195,15 @@ module glj_interp
         .NUM_CHANNELS(NUM_CHANNELS),
         .VALUE_W     (FREQ_W)
     ) u_fll_table (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_wr      (i_fll_wr),
-        .i_rd_en   (lookup_en),
-        .i_rd_index(head_index),
-        .i_rd_gen  (head_r.sb.gen),
-        .o_lookup  (fll_lookup)
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_wr         (i_fll_wr),
+        .i_clear      (update_start),
+        .i_clear_index(index_t'(head_r.sb.ch)),
+        .i_rd_en      (lookup_en),
+        .i_rd_index   (head_index),
+        .i_rd_gen     (head_r.sb.gen),
+        .o_lookup     (fll_lookup)
     );
   end else begin : g_no_fll_table
     logic unused_fll_wr;
@@ -244,7 +251,6 @@ module glj_interp
   // Update stage
   // ==========================================================================
 
-  logic update_start;
   logic update_run;
   logic chip;
   logic seg_first;

@@ -14,6 +14,8 @@ module glj_interp_table
     input  logic                                i_clk,
     input  logic                                i_rst_n,
     input  glj_table_wr_t                       i_wr,
+    input  logic                                i_clear,
+    input  logic               [CH_INDEX_W-1:0] i_clear_index,
     input  logic                                i_rd_en,
     input  logic               [CH_INDEX_W-1:0] i_rd_index,
     input  logic               [     GEN_W-1:0] i_rd_gen,
@@ -66,15 +68,21 @@ module glj_interp_table
     assign unused_value = ^i_wr.entry.value[TABLE_VALUE_W-1:VALUE_W];
   end
 
-  // Row written since reset
+  // Row written in the channel's current run. The start clears it, because
+  // the 4-bit generation of an old row matches again sixteen changes later.
   logic [NUM_CHANNELS-1:0] written_r;
   logic                    rd_written_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       written_r <= '0;
-    end else if (i_wr.valid) begin
-      written_r[wr_index] <= 1'b1;
+    end else begin
+      if (i_clear) begin
+        written_r[i_clear_index] <= 1'b0;
+      end
+      if (i_wr.valid) begin
+        written_r[wr_index] <= 1'b1;
+      end
     end
   end
 
@@ -82,7 +90,7 @@ module glj_interp_table
     if (!i_rst_n) begin
       rd_written_r <= 1'b0;
     end else if (i_rd_en) begin
-      rd_written_r <= written_r[i_rd_index];
+      rd_written_r <= written_r[i_rd_index] && !(i_clear && (i_clear_index == i_rd_index));
     end
   end
 
@@ -127,7 +135,8 @@ module glj_interp_table
     if (!i_rst_n) begin
       expect_valid_r <= 1'b0;
     end else begin
-      expect_valid_r <= i_rd_en && written_r[i_rd_index];
+      expect_valid_r <= i_rd_en && written_r[i_rd_index] &&
+          !(i_clear && (i_clear_index == i_rd_index));
     end
   end
 
