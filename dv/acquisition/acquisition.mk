@@ -10,7 +10,9 @@ UC3_CARRIER ?= 2000
 UC3_LONG_ROOT ?= build/vuc3_long
 UC3_LONG_JOBS ?= 4
 UC3_LONG_TRIALS ?= 1000
-UC3_LONG_CHUNK ?= 50
+# The noise of a trial depends on its position in a simulation, so the
+# documented figures need chunks of 25 trials.
+UC3_LONG_CHUNK ?= 25
 UC3_LONG_SEED ?= 2
 ACQ_MC_SEARCHES ?= 2000
 ACQ_MC_JOBS ?= 4
