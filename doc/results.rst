@@ -447,8 +447,8 @@ section 6.3 and the theory of section 6.2.
      - ``make acq_theory``
 
 The Monte Carlo intervals are Wilson score intervals at 95 %. The figures of
-``make uc3_long`` come from a complete run with 25 trials per simulation
-(``UC3_LONG_CHUNK=25``). Its acquisition and false-alarm probabilities lie
+``make uc3_long`` come from a complete run with 25 trials per simulation, the
+default of ``UC3_LONG_CHUNK``. Its acquisition and false-alarm probabilities lie
 inside the intervals of the Monte Carlo, and the theory lies inside the
 interval of the run. The position error of its 955 detections was +0.0028 chip
 on average and 0.329 chip at worst.
@@ -525,7 +525,7 @@ The make variables are listed below.
      - 2, 4
      - Seed and parallel simulations of ``make uc3_long``
    * - ``UC3_LONG_TRIALS``, ``UC3_LONG_CHUNK``
-     - 1,000, 50
+     - 1,000, 25
      - Trials of each kind and trials per simulation of ``make uc3_long``
    * - ``ACQ_MC_SEARCHES``, ``ACQ_MC_JOBS``
      - 2,000, 4
