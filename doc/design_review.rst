@@ -8,8 +8,9 @@
 Design review
 ####################
 
-The plan was reviewed twice, before and during design, by reviewers who had
-no part in it and worked concrete cases through it. Every fault they could show
+The plan was reviewed twice, before and during design, and the move of the
+per-channel state into RAM tables was reviewed again, each time by reviewers
+who had no part in it and worked concrete cases through it. Every fault they could show
 is listed below with its severity, the fix in the design and the test or run
 that covers it. A test named here is a ``make test`` test unless another make
 target is given. A row whose test does not exist yet says so.
@@ -108,8 +109,8 @@ The table below lists the faults of the first review.
      - Serious
      - Straddle cells, threshold for the larger cell count, capture shift from
        the AGC setpoint, loss budget in the specification.
-     - ``acq_search`` for the cells and threshold; ``make uc3`` (95 of 100
-       acquired at -20 dB, one false alarm in 100 searches)
+     - ``acq_search`` for the cells and threshold; ``make uc3`` (99 of 100
+       acquired at -20 dB within ±2 kHz, one false alarm in 100 searches)
    * - 1.11
      - APB reads stealing pipeline read ports held tready low half the time.
      - Serious
@@ -219,8 +220,8 @@ The table below lists the cases of the second review.
        noncoherent sums, peak list and noise floor (specification, acquisition
        section).
      - ``acq_search`` checks the scaled energies against the model;
-       ``top_acq_one`` against the top-level model; ``make uc3`` (95 of 100,
-       one false alarm in 100)
+       ``top_acq_one`` against the top-level model; ``make uc3`` (99 of 100
+       within ±2 kHz, one false alarm in 100)
    * - 2.4
      - A stalled gain word must either change while TVALID is high, which
        AXI4-Stream forbids, or arrive with an expired index and wait 2^16
@@ -237,3 +238,56 @@ The table below lists the cases of the second review.
        phase and passes it to the capture.
      - ``nco_phase`` (acquire path), ``acq_search`` (capture of derotated
        samples)
+
+3. Review of the RAM tables
+===========================
+
+The per-channel configuration and loop state was moved from flip-flop arrays
+into register-file tables whose content is unknown after reset. The review
+worked collisions on one row (writes and reads of one channel on the same and
+adjacent clocks, configuration writes against starts, jumps and acquisition
+set-up, gain words against APB reads), resets in mid-operation, rows never
+written since reset and quick restarts through the merged design. Its
+findings are listed below. The first fault was already present in the
+flip-flop design.
+
+.. list-table:: Review of the RAM tables
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 3.1
+     - A mode entry written in one run of a channel stays valid until reset
+       and is matched on its 4-bit generation. Eight stop and start pairs
+       later the generation is the same again, and the entry switches
+       glj_interp to track at segment 4 of the new run while glj_ctrl is
+       still in pull-in, so an unexpected track record leaves the port.
+     - Serious
+     - The start sample of a channel clears the written flags of its rows in
+       the three loop tables, so only entries of the current run are applied.
+     - ``top_gen_alias`` (seven pairs, channel 3), which failed before the
+       fix
+   * - 3.2
+     - A lock flag that the finaliser writes one clock after a segment of
+       the same channel has read the segment state row is overwritten by
+       that segment's write two clocks after the read. The flag is lost
+       until the next interval.
+     - Minor
+     - None yet. The flag reaches only ``o_lock.freq_lock``, which glj_ctrl
+       does not use, and the flip-flop design behaved the same. Listed as a
+       known issue.
+     - None
+   * - 3.3
+     - The pull-in limit is counted one segment apart in glj_ctrl (lost when
+       the segment number reaches PULLIN_LIMIT) and in the reference model
+       (lost when the number plus one reaches it). With PULLIN_LIMIT 64 the
+       model expects the lock-lost event at segment 63 and the design sends
+       it at segment 64.
+     - Minor
+     - None yet. The specification's wording allows both readings and must
+       settle which is right. Listed as a known issue.
+     - None (no ``make test`` test reaches the limit)
