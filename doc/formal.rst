@@ -162,7 +162,7 @@ and a channel's index is covered. The wrapper keeps a per-channel model of
 the index, the arm and the run mode, written from the start rules of the
 interface specification, and compares the unit's outputs with it. The proof
 is by k-induction with a base depth of 6, with invariants that equal the
-model state to the unit's own registers. The properties are listed below.
+model state to the unit's own registers and to the rows of its arm table. The properties are listed below.
 
 .. list-table:: Head properties
    :header-rows: 1
