@@ -288,6 +288,8 @@ flip-flop design.
        model expects the lock-lost event at segment 63 and the design sends
        it at segment 64.
      - Minor
-     - None yet. The specification's wording allows both readings and must
-       settle which is right. Listed as a known issue.
-     - None (no ``make test`` test reaches the limit)
+     - The specification now names the segment whose number equals
+       PULLIN_LIMIT, counted from 0, which is what glj_ctrl does, and the
+       model follows it.
+     - None yet: no ``make test`` test reaches the limit (listed as a known
+       issue)

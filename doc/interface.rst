@@ -302,8 +302,9 @@ of track interval 0. No FLL update is made from segment k + 1, so the NCO
 frequency is constant over every track interval. In track the FLL updates
 once per interval from the regression. A channel in track whose lock count
 falls to zero enters lost: it stops, raises the lock-lost event and the
-interrupt. A channel in pull-in whose segment number reaches PULLIN_LIMIT
-without a track decision also enters lost. With AUTO_REACQUIRE set, a channel
+interrupt. A channel in pull-in also enters lost, without a track decision,
+on the lock report of the segment whose number (counted from 0) equals
+PULLIN_LIMIT. With AUTO_REACQUIRE set, a channel
 that enters lost goes on to acquire (section 11.5).
 
 5.6 START_ACQ

@@ -845,7 +845,7 @@ class glj_model_channel;
       rec.segment_care = 1;
       rec.index_time = tau_last - $floor(tau_last);
       records.push_back(rec);
-    end else if (!track_decided && seg + 1 >= longint'(loop.pullin_limit)) begin
+    end else if (!track_decided && seg >= longint'(loop.pullin_limit)) begin
       enter_lost(last_index, seg, tau_last);
     end else if (track_decided && lock_count == 0) begin
       enter_lost(last_index, seg, tau_last);
