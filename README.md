@@ -55,6 +55,10 @@ SystemVerilog for the ASAP7 flow.
   attack on saturation with a clip term, block realignment after a large
   correction, and gain words that carry their apply index.
 - APB4 registers, a level interrupt and 128-bit measurement records.
+- Per-channel configuration and loop state in register-file RAM tables
+  (ASAP7 `fakeregfile_32x46`) with forwarding, one writer per table and
+  written flags, so flip-flops hold only the per-channel state that reset
+  must clear.
 
 The interface, registers and record formats are specified in
 `doc/interface.rst`.
@@ -77,7 +81,7 @@ calls its targets in this order.
 | `make test` | Unit and top-level tests on fixed seeds, assertions on, random initial state, with line and cover-property coverage |
 | `make coverage` | Merge of the coverage of `make test`, lines and branches per unit and the test plan's cover points |
 | `make elab` | Yosys checks for latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of the FIFO, the head, the jump arbiter and the record path (doc/formal.rst) |
+| `make formal` | SymbiYosys proofs of the FIFO, the head, the jump arbiter and the record path, channel order at the record port included (doc/formal.rst) |
 | `make xstart` | glj_top from unknown state through reset in Icarus |
 | `make mutants` | Planted one-line faults of dv/mutants/mutants.tsv, each run against its test or proved equivalent by eqy |
 
@@ -91,7 +95,8 @@ doc/interface.rst.
 
 Longer runs are separate targets: `make uc1`, `make uc1_open`, `make uc2`,
 `make uc4`, `make corners`, `make check_model` (accuracy, doc/results.rst),
-`make uc3` and `make acq_theory` (acquisition, doc/results.rst section 6),
+`make uc3`, `make uc3_long`, `make acq_mc` and `make acq_theory`
+(acquisition, doc/results.rst section 6),
 and `make synth` (synthesis and floorplan in the OpenROAD flow for ASAP7).
 
 ## Results
@@ -105,9 +110,12 @@ from seed 1 on the reset loop gains of this release.
 | Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.424 Hz = 1.062 × CRB, 1.000 × model | `make uc1_open` |
 | Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01291 chip | `make uc2` |
 | Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00007 chip | `make uc2` |
-| Use case 3, acquired in one dwell at −20 dB, 1,024-chip window | ≥ 95 of 100 | 95 of 100 | `make uc3` |
+| Use case 3, acquired in one dwell at −20 dB, 1,024-chip window, carrier within ±2 kHz | ≥ 95 of 100 | 99 of 100 | `make uc3` |
 | Use case 3, false alarms in noise-only searches | ≤ 1 of 100 | 1 of 100 | `make uc3` |
-| Use case 3, position of peak 0 less the true code phase | within ½ chip | +0.0004 chip mean, −0.225 to +0.229 chip | `make uc3` |
+| Use case 3, position of peak 0 less the true code phase | within ½ chip | +0.0070 chip mean, 0.278 chip worst | `make uc3` |
+| Use case 3, acquisition probability over 1,000 trials (seed 2) | 0.95 | 0.955 (0.940 to 0.967, 95 % Clopper-Pearson) | `make uc3_long` |
+| Use case 3, false-alarm probability over 1,000 searches (seed 2) | 0.01 | 0.0070 (0.0028 to 0.0144) | `make uc3_long` |
+| Use case 3, NumPy Monte Carlo of the specified design, acquisition and false alarm | | 0.951 and 0.007 | `make acq_mc` |
 | Use case 4, settling after 30 dB, L = 128, 256 | ≤ 500 µs | 340 and 357 µs | `make uc4` |
 | Use case 4, settling after 30 dB, L = 512, 1,024 | ≤ 500 µs | 523 and 723 µs (miss) | `make uc4` |
 | Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | +0.002, −0.010, −0.008, −0.006 dB, no lock lost | `make uc4` |
@@ -167,40 +175,51 @@ are listed in `dv/known_failures.txt`.
   one block spreads by about 0.19 dB. Two attempts were made: a step update
   with block realignment and gains per block length, then a clip term in the
   attack.
-- `make uc4`: two of its four runs (128 and 1,024-sample blocks) report
-  track records that differ from the model's beyond the verification plan's
-  tolerance since the DLL reset gains were raised to 1,024 and 4,096. An
-  analysis from the ports and the model found two causes on the verification
-  side. The model runs the FLL in floating point where the specification
-  fixes its rounding, which flips one frequency-lock flag (block length
-  1,024, channel 13, interval 1). The frequency tolerance does not allow for
-  the one-LSB magnitude difference that the specification permits, which the
-  faster DLL turns into different chip times right after a −30 dB step
-  (36 and 39 NCO units against a tolerance of 33.5 on channel 21 and 14).
-  Neither the model nor the tolerance has been changed yet.
+- `make uc4`: two of its four runs (128 and 1,024-sample blocks) each report
+  one track record whose frequency differs from the model's by more than
+  the tolerance derived from the specification (38.5 and 36.1 NCO units
+  against 33.5, channel 14 interval 6 and channel 21 interval 5). The model
+  now follows the specification's fixed rounding of the FLL, the record
+  frequency and the mean magnitude, which removed the frequency-lock flag
+  difference. The remaining two are traced to the one-LSB magnitude
+  difference that section 7.1 of the specification permits, which the
+  tolerance leaves out. Both records follow segments with very small early
+  and late magnitudes right after the −30 dB step. Including that allowance
+  would make the tolerance too loose to be useful, so either section 7.1
+  must fix the magnitude exactly or a wider tolerance must be accepted. That
+  choice is open (doc/results.rst section 1.1).
 - `make corners`: with a truncated period of 3 chips and −10 ppm code
   Doppler the first track interval reads 0.0925 chip from the true code phase
   (0.0285 chip in the second). The DLL lags by about 0.03 chip over the first
   interval at the reset gains, and on so short a period the coherent residual
   of the record cannot remove it. Higher gains reduce it to 0.025 chip but
   break the two-ray agreement with the model of use case 2.
-- `make uc3` meets both targets with no margin on seed 1 (95 acquisitions,
-  one false alarm). At the predicted detection probability of 0.96 to 0.97 a
-  correct design falls below 95 in one run of 100 trials out of 6 to 11.
+- `make uc3` meets both targets on seed 1 with carrier offsets within
+  ±2 kHz (99 acquisitions, one false alarm), but the design as specified
+  acquires with a probability of about 0.95 there (`make uc3_long`, `make
+  acq_mc`, `make acq_theory` agree). A run of 100 trials therefore falls
+  below 95 acquisitions about 37 % of the time and has more than one false
+  alarm about 16 % of the time (seed 2 gave 94 in its first 100). The
+  design loses nothing measurable against the Monte Carlo of the
+  specification. Margin needs a change of the specification (threshold,
+  dwells or frequency bins).
 - `interp_bias_narrow`: the early-late bias reaches 0.004 chip at half-spacing
   4/64. Spacings from 8/64 (the default) stay within 0.0013 chip.
 - The specification leaves open the order in which cells and straddles enter
   the acquisition peak list, the rounding of the straddle weight and of the
   derotation, so the model compares those with tolerances
   (doc/verification.rst section 2).
-- Six cover points of the test plan have no cover property in the RTL yet and
-  are accepted misses of `make coverage` (dv/coverage/known_misses.tsv).
-- The record path is proven with source queues of one record for framing
-  and order, because the solver does not decide queues of two since the
-  order queue was added. The proof of channel order at the output port
-  (`make formal-channel-order`) is not decided in 20 minutes even with
-  queues of one, so it is left out of `make formal`, and the channel order
-  rests on the grant-order proof, the FIFO proof and the Verilator runs.
+- The record path is proven with source queues of one record for framing,
+  order and channel order at the port, because the solver does not decide
+  queues of two since the order queue was added.
+- The pull-in limit is not reached by any `make test` test. The model
+  counted it one segment earlier than glj_ctrl until the specification was
+  made exact, and no test yet checks the two against each other there.
+- A lock flag that the finaliser writes one clock after a segment of the
+  same channel has read its segment state is overwritten by that segment's
+  write and lost until the next interval (design review 3.2). It reaches
+  only an internal lock report that glj_ctrl does not use, so nothing
+  changes at the ports.
 - Size: the default build synthesizes to 828,802 cells. The pipeline and
   control copies of the configuration are flops in every unit (glj_ctrl alone
   is 141,453 cells), and the acquisition correlator bank is about 159,000.
