@@ -128,22 +128,22 @@ from seed 1 on the reset loop gains of this release.
 | Segment table write, 32 segments back to back | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Interval finalisation, 32 channels together | ≤ 76,800 clocks | 5,674 clocks | `make test-freq_noise` |
 | Coverage of the RTL, lines and branches | ≥ 90 % | 99.2 % of lines, 97.9 % of branches | `make coverage` |
-| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +91 ps worst slack (in glj_ctrl, before the record-order and handoff changes) | `make synth-default` |
-| Cells, default build | | 828,802 cells, 53 macros | `make synth-default` |
-| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +718 ps worst slack (in glj_ctrl) | `make synth-acq0_fll0` |
-| Cells, ACQ_EN=0 FLL_EN=0 | | 570,929 cells, 50 macros | `make synth-acq0_fll0` |
+| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +91 ps worst slack (in glj_ctrl), previous design | `make synth-default` |
+| Cells, default build | | 828,802 cells, 53 macros, previous design | `make synth-default` |
+| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +718 ps worst slack (in glj_ctrl), previous design | `make synth-acq0_fll0` |
+| Cells, ACQ_EN=0 FLL_EN=0 | | 570,929 cells, 50 macros, previous design | `make synth-acq0_fll0` |
 
-The default build was synthesized before the record builder took its order
-queue and before the handoff and start paths of glj_ctrl were shortened.
-A run of the same flow on glj_ctrl alone after those changes, by hand and
-with no make target of its own, gave +672 ps on its worst
-register-to-register path and +521 ps on its worst path to a port. The ACQ_EN=0 FLL_EN=0 build was synthesized before
-those changes as well, and before the AGC step and realignment logic (about
-750 flops) was added.
+The synthesis figures above and below are those of the previous design, in
+which the per-channel configuration and loop state were flip-flop arrays.
+Neither build has been synthesized again since that state moved into
+register-file tables (see Known issues). The default build was synthesized
+before the record builder took its order queue and before the handoff and
+start paths of glj_ctrl were shortened, and the ACQ_EN=0 FLL_EN=0 build
+before the AGC step and realignment logic was added.
 
-Both shipped builds are split by unit below (slow corner, after floorplan,
-data pins only, slack in ps of paths into and out of each unit). A dash marks
-a unit that the build leaves out.
+Both shipped builds of the previous design are split by unit below (slow
+corner, after floorplan, data pins only, slack in ps of paths into and out of
+each unit). A dash marks a unit that the build leaves out.
 
 | Unit | Cells, default | Cells, ACQ_EN=0 FLL_EN=0 | Slack to / from, default | Slack to / from, ACQ_EN=0 FLL_EN=0 |
 |---|---|---|---|---|
@@ -220,12 +220,18 @@ are listed in `dv/known_failures.txt`.
   write and lost until the next interval (design review 3.2). It reaches
   only an internal lock report that glj_ctrl does not use, so nothing
   changes at the ports.
-- Size: the default build synthesizes to 828,802 cells. The pipeline and
-  control copies of the configuration are flops in every unit (glj_ctrl alone
-  is 141,453 cells), and the acquisition correlator bank is about 159,000.
-  `make pnr` has not been run, and layout of the full block would have to go
-  unit by unit. Neither build has been synthesized again after the changes of
-  glj_ctrl and glj_agc described under Results.
+- Synthesis: neither shipped build has been synthesized since the
+  per-channel state moved into register-file tables, so the synthesis
+  figures under Results are those of the previous design and no slack figure
+  of this design exists. `make synth` was started on this design and had not
+  finished its Yosys step after 45 minutes on a shared machine, where the
+  previous design took 2 hours 7 minutes. Three units were synthesized alone
+  at their default parameters during the change, by hand with `make
+  synth-default SYNTH_TOP=<unit>` and a file list of their own, before the
+  final merge: glj_freq 104,384 cells, 18,226 flops, 37 macros, +284 ps;
+  glj_interp 126,275 cells, 13,932 flops, 19 macros, +597 ps; glj_agc
+  26,903 cells, 2,752 flops, 6 macros, +1,024 ps. The acquisition
+  correlator bank is about 159,000 cells. `make pnr` does not exist yet.
 - One mutant (m01) is waived: the mutated half-band declares zero-length
   arrays, which slang refuses, so eqy cannot read it.
 - The units nco, track, the top level and the common cells drew no row of
