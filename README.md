@@ -102,14 +102,25 @@ and `make synth` (synthesis and floorplan in the OpenROAD flow for ASAP7).
 ## Results
 
 Each figure names the make target that measured it. The use-case figures are
-from seed 1 on the reset loop gains of this release.
+from seed 1 on the reset loop gains of this release. The figures of use
+cases 1, 2 and 4 and of the corners were measured on the design before its
+per-channel state moved into RAM tables. That change added one APB wait state
+to START commands, and the accuracy testbench sets each start index from the
+sample count at the command, so a run on this design starts some trials a few
+samples later. Records of channels whose start did not move were
+bit-identical in a comparison of the two designs, and over 96 trials of use
+case 1 the RMS moved from 1.4739 to 1.4703 Hz with the model equal to the
+design in both. The use case 1 and 2 figures were measured with the DLL
+gains also written as plusargs, which moves every start. A plain `make uc1`
+and `make uc2` on the same design gave 1.388 Hz = 1.045 × CRB and
+0.01316 chip (two-ray 0.00006 chip).
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.377 Hz = 1.037 × CRB, 1.000 × model | `make uc1` |
-| Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.424 Hz = 1.062 × CRB, 1.000 × model | `make uc1_open` |
-| Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01291 chip | `make uc2` |
-| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00007 chip | `make uc2` |
+| Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.377 Hz = 1.037 × CRB, 1.000 × model | `make uc1 ACC_PLUSARGS="+dll_kp=1024 +dll_ki=4096"` |
+| Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.424 Hz = 1.062 × CRB, 1.000 × model | `make uc1_open ACC_PLUSARGS="+dll_kp=1024 +dll_ki=4096"` |
+| Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01291 chip | `make uc2 ACC_PLUSARGS="+dll_kp=1024 +dll_ki=4096"` |
+| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00007 chip | `make uc2 ACC_PLUSARGS="+dll_kp=1024 +dll_ki=4096"` |
 | Use case 3, acquired in one dwell at −20 dB, 1,024-chip window, carrier within ±2 kHz | ≥ 95 of 100 | 99 of 100 | `make uc3` |
 | Use case 3, false alarms in noise-only searches | ≤ 1 of 100 | 1 of 100 | `make uc3` |
 | Use case 3, position of peak 0 less the true code phase | within ½ chip | +0.0070 chip mean, 0.278 chip worst | `make uc3` |
@@ -220,6 +231,10 @@ are listed in `dv/known_failures.txt`.
   write and lost until the next interval (design review 3.2). It reaches
   only an internal lock report that glj_ctrl does not use, so nothing
   changes at the ports.
+- The accuracy runs of use cases 1, 2 and 4 and of the corners have not
+  been repeated in full on this design (see Results). The start index of
+  each trial depends on the timing of the APB accesses before it, so any
+  change of that timing redraws the trials.
 - Synthesis: neither shipped build has been synthesized since the
   per-channel state moved into register-file tables, so the synthesis
   figures under Results are those of the previous design and no slack figure
