@@ -138,7 +138,7 @@ and `make uc2` on the same design gave 1.388 Hz = 1.045 × CRB and
 | Jump latency, degree 2 and 25 | < 64 cycles | 30 and 53 cycles | `make test-jump` |
 | Segment table write, 32 segments back to back | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Interval finalisation, 32 channels together | ≤ 76,800 clocks | 5,674 clocks | `make test-freq_noise` |
-| Coverage of the RTL, lines and branches | ≥ 90 % | 99.2 % of lines, 97.9 % of branches | `make coverage` |
+| Coverage of the RTL, lines and branches | ≥ 90 % | 99.2 % of lines, 98.0 % of branches, every cover point of the test plan hit | `make coverage` |
 | Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +91 ps worst slack (in glj_ctrl), previous design | `make synth-default` |
 | Cells, default build | | 828,802 cells, 53 macros, previous design | `make synth-default` |
 | Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +718 ps worst slack (in glj_ctrl), previous design | `make synth-acq0_fll0` |
