@@ -674,7 +674,15 @@ The table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, each with its
 old text, its new text and the test that must catch it. ``make mutants``
 applies every fault to its own copy of the tree and runs that test. A fault
 is killed when the test prints ``FAIL``, and a stop by the testbench's cycle
-watchdog counts as a kill. A build error or a wall-clock time-out does not.
+watchdog counts as a kill. A build error, a wall-clock time-out or a test
+that leaves no result does not.
+
+A row leaves the table only when its line is gone. Its identifier and reason
+are then kept in ``dv/mutants/removed.tsv``, and ``scripts/mutants_draw.sh
+--add`` draws the same number of rows from the lines changed since a given
+revision, so the table keeps 30. The move of the per-channel state into RAM
+tables removed m02, m05 and m10 and added m31 to m33, all three on lines of
+``glj_interp`` that the move changed.
 
 A fault that survives its test and has a proof in ``formal/eqy`` is then
 checked with eqy against the original module, read with slang from a second
