@@ -34,7 +34,7 @@ run_one() {
   case $result in
     "PASS $test") verdict=survived ;;
     *"build failed"*) verdict=unbuilt ;;
-    *"no result"*) verdict=unbuilt ;;
+    "FAIL $test: no result") verdict=unbuilt ;;
     *"killed after"*) verdict=timeout ;;
     "FAIL $test"*) verdict=killed ;;
     *) verdict=survived ;;
