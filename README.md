@@ -141,16 +141,21 @@ and `make uc2` on the same design gave 1.388 Hz = 1.045 × CRB and
 | Coverage of the RTL, lines and branches | ≥ 90 % | 99.2 % of lines, 98.0 % of branches, every cover point of the test plan hit | `make coverage` |
 | Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +91 ps worst slack (in glj_ctrl), previous design | `make synth-default` |
 | Cells, default build | | 828,802 cells, 53 macros, previous design | `make synth-default` |
-| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +718 ps worst slack (in glj_ctrl), previous design | `make synth-acq0_fll0` |
-| Cells, ACQ_EN=0 FLL_EN=0 | | 570,929 cells, 50 macros, previous design | `make synth-acq0_fll0` |
+| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +688 ps worst setup slack, no negative slack (previous design +718 ps) | `make synth-acq0_fll0` |
+| Hold at the fast corner, ACQ_EN=0 FLL_EN=0, after floorplan, ideal clock | | −2 ps at a register file's write data, before any hold repair | `make synth-acq0_fll0` |
+| Cells, ACQ_EN=0 FLL_EN=0 | | 384,717 cells, 51,936 flops, 87 macros (previous design 570,929 cells, 50 macros) | `make synth-acq0_fll0` |
 
-The synthesis figures above and below are those of the previous design, in
-which the per-channel configuration and loop state were flip-flop arrays.
-Neither build has been synthesized again since that state moved into
-register-file tables (see Known issues). The default build was synthesized
-before the record builder took its order queue and before the handoff and
-start paths of glj_ctrl were shortened, and the ACQ_EN=0 FLL_EN=0 build
-before the AGC step and realignment logic was added.
+The ACQ_EN=0 FLL_EN=0 build was synthesized on this design, with its
+per-channel state in register-file tables: 84 `fakeregfile_32x46` and 3
+`fakeregfile_128x64` macros. Its figures are those of the flow's floorplan
+report, because the run was stopped before the project's per-unit report.
+The default build has not been synthesized on this design (see Known
+issues), so its figures above and the per-unit table below are those of the
+previous design, in which the per-channel configuration and loop state were
+flip-flop arrays. That default build was synthesized before the record
+builder took its order queue and before the handoff and start paths of
+glj_ctrl were shortened, and the previous ACQ_EN=0 FLL_EN=0 build before the
+AGC step and realignment logic was added.
 
 Both shipped builds of the previous design are split by unit below (slow
 corner, after floorplan, data pins only, slack in ps of paths into and out of
@@ -235,12 +240,14 @@ are listed in `dv/known_failures.txt`.
   been repeated in full on this design (see Results). The start index of
   each trial depends on the timing of the APB accesses before it, so any
   change of that timing redraws the trials.
-- Synthesis: neither shipped build has been synthesized since the
-  per-channel state moved into register-file tables, so the synthesis
-  figures under Results are those of the previous design and no slack figure
-  of this design exists. `make synth` was started on this design and had not
-  finished its Yosys step after 45 minutes on a shared machine, where the
-  previous design took 2 hours 7 minutes. Three units were synthesized alone
+- Synthesis: the default build has not been synthesized since the
+  per-channel state moved into register-file tables, so its figures under
+  Results are those of the previous design. `make synth-default` was started
+  on this design and stopped unfinished in its Yosys step after 75 minutes
+  on a shared machine, where the previous design took 2 hours 7 minutes.
+  `make synth-acq0_fll0` finished synthesis and floorplan on this design
+  (+688 ps) but was stopped before the project's per-unit report, so the
+  per-unit cells, flops and macros of this design are not yet known. Three units were synthesized alone
   at their default parameters during the change, by hand with `make
   synth-default SYNTH_TOP=<unit>` and a file list of their own, before the
   final merge: glj_freq 104,384 cells, 18,226 flops, 37 macros, +284 ps;
