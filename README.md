@@ -143,23 +143,37 @@ and `make uc2` on the same design gave 1.388 Hz = 1.045 × CRB and
 | Cells, default build | | 828,802 cells, 53 macros, previous design | `make synth-default` |
 | Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +688 ps worst setup slack, no negative slack (previous design +718 ps) | `make synth-acq0_fll0` |
 | Hold at the fast corner, ACQ_EN=0 FLL_EN=0, after floorplan, ideal clock | | −2 ps at a register file's write data, before any hold repair | `make synth-acq0_fll0` |
-| Cells, ACQ_EN=0 FLL_EN=0 | | 384,717 cells, 51,936 flops, 87 macros (previous design 570,929 cells, 50 macros) | `make synth-acq0_fll0` |
+| Cells, ACQ_EN=0 FLL_EN=0 | | 387,115 cells, 51,212 flops, 87 macros (previous design 570,929 cells, 50 macros) | `make synth-acq0_fll0` |
 
 The ACQ_EN=0 FLL_EN=0 build was synthesized on this design, with its
 per-channel state in register-file tables: 84 `fakeregfile_32x46` and 3
-`fakeregfile_128x64` macros. Its figures are those of the flow's floorplan
-report, because the run was stopped before the project's per-unit report.
-The default build has not been synthesized on this design (see Known
-issues), so its figures above and the per-unit table below are those of the
-previous design, in which the per-channel configuration and loop state were
+`fakeregfile_128x64` macros. Its figures and the per-unit table below are
+from the report of `make synth-acq0_fll0`. The default build has not been synthesized on this design (see Known
+issues), so its figures above are those of the previous design, in which the per-channel configuration and loop state were
 flip-flop arrays. That default build was synthesized before the record
 builder took its order queue and before the handoff and start paths of
 glj_ctrl were shortened, and the previous ACQ_EN=0 FLL_EN=0 build before the
 AGC step and realignment logic was added.
 
-Both shipped builds of the previous design are split by unit below (slow
+The ACQ_EN=0 FLL_EN=0 build of this design is split by unit below (slow
 corner, after floorplan, data pins only, slack in ps of paths into and out of
-each unit). A dash marks a unit that the build leaves out.
+each unit), beside the cells of both builds of the previous design. A dash
+marks a unit that the build leaves out. The previous design's flops per unit
+were not reported.
+
+| Unit | Cells | Flops | Macros | Slack to / from | Cells, previous ACQ_EN=0 FLL_EN=0 | Cells, previous default |
+|---|---|---|---|---|---|---|
+| glj_acq | – | – | – | – | – | 194,007 |
+| glj_agc | 26,965 | 2,687 | 6 | 1,199 / 1,199 | 47,257 | 47,409 |
+| glj_ctrl | 53,525 | 7,705 | 16 | 688 / 957 | 111,304 | 141,453 |
+| glj_freq | 95,386 | 17,183 | 33 | 957 / 1,268 | 107,231 | 134,580 |
+| glj_head | 8,873 | 1,487 | 1 | 1,554 / 1,508 | 15,980 | 15,980 |
+| glj_interp | 124,205 | 13,421 | 17 | 1,215 / 1,215 | 152,591 | 158,123 |
+| glj_jump | 27,442 | 2,960 | 0 | 1,975 / 1,975 | 27,040 | 27,445 |
+| glj_nco | 40,336 | 3,598 | 2 | 1,287 / 1,287 | 51,094 | 50,796 |
+| glj_track | 10,375 | 2,170 | 12 | 1,616 / 1,616 | 58,424 | 58,681 |
+
+The table of the previous design, with slack of both builds, is below.
 
 | Unit | Cells, default | Cells, ACQ_EN=0 FLL_EN=0 | Slack to / from, default | Slack to / from, ACQ_EN=0 FLL_EN=0 |
 |---|---|---|---|---|
@@ -173,12 +187,11 @@ each unit). A dash marks a unit that the build leaves out.
 | glj_nco | 50,796 | 51,094 | 1,287 / 1,287 | 1,287 / 1,287 |
 | glj_track | 58,681 | 58,424 | 1,605 / 1,605 | 1,605 / 1,605 |
 
-The worst path into each unit of the ACQ_EN=0 FLL_EN=0 build, as `make
-synth-acq0_fll0` reports it, runs from a multiplier's input register to its
-product register in glj_agc, glj_freq and glj_nco, through the DLL integrator
-in glj_interp and from the register file of glj_track to its segment
-register. In glj_ctrl it runs from the APB write strobe to the record drop
-counter.
+In this design the worst path into glj_ctrl runs from the APB write strobe
+to a record event queue, into glj_freq from glj_ctrl's configuration write to
+a table's write enable, into glj_agc to the loop table's write mask, and into
+glj_interp and glj_nco from a multiplier's input register to its product
+register, as `make synth-acq0_fll0` reports.
 
 ## Known issues
 
@@ -246,8 +259,12 @@ are listed in `dv/known_failures.txt`.
   on this design and stopped unfinished in its Yosys step after 75 minutes
   on a shared machine, where the previous design took 2 hours 7 minutes.
   `make synth-acq0_fll0` finished synthesis and floorplan on this design
-  (+688 ps) but was stopped before the project's per-unit report, so the
-  per-unit cells, flops and macros of this design are not yet known. Three units were synthesized alone
+  (+688 ps). glj_interp (124,205 cells: three Farrow datapaths, the
+  half-band filter and the DLL) and glj_freq (95,386 cells: the CORDIC
+  pipeline and the finaliser's wide multipliers) are each above the
+  60,000 cells that one layout run holds, and will have to be laid out as
+  their submodules. Hold at the fast corner is known only before clock tree
+  and hold repair (−2 ps at a register file's write data). Three units were synthesized alone
   at their default parameters during the change, by hand with `make
   synth-default SYNTH_TOP=<unit>` and a file list of their own, before the
   final merge: glj_freq 104,384 cells, 18,226 flops, 37 macros, +284 ps;
