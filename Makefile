@@ -218,3 +218,4 @@ include dv/acquisition/acquisition.mk
 
 include formal/formal.mk
 include formal/eqy/eqy.mk
+include syn/pnr.mk

@@ -1,0 +1,79 @@
+# ============================================================================
+# pnr.mk
+# Layout of each unit of the default build in the OpenROAD flow
+# ============================================================================
+#
+# The whole glj_top does not fit one ASAP7 layout run on a 24 GB machine, so
+# each unit is laid out alone at its shipped parameters, through detailed
+# route, with its macros placed. A unit too large for one run is laid out as
+# its largest submodules (glj_interp, glj_freq) or as one slice of a
+# repeated array (the glj_acq correlator bank); the README gives the rest
+# from synthesis. Included by the top Makefile.
+
+PNR_ROOT := build/pnr
+PNR_CORES ?= $(JOBS)
+
+# Layout units: top module and parameter overrides. Unit defaults are the
+# shipped values of the default build.
+PNR_UNITS := head track agc jump nco ctrl \
+  interp_halfband interp_farrow interp_dll \
+  freq_input freq_segment freq_finalise freq_fll \
+  acq_corr acq_energy acq_peaks
+
+PNR_TOP_head            := glj_head
+PNR_TOP_track           := glj_track
+PNR_TOP_agc             := glj_agc
+PNR_TOP_jump            := glj_jump
+PNR_TOP_nco             := glj_nco
+PNR_TOP_ctrl            := glj_ctrl
+PNR_TOP_interp_halfband := glj_interp_halfband
+PNR_TOP_interp_farrow   := glj_interp_farrow
+PNR_TOP_interp_dll      := glj_dll
+PNR_TOP_freq_input      := glj_freq_input
+PNR_TOP_freq_segment    := glj_freq_segment
+PNR_TOP_freq_finalise   := glj_finalise
+PNR_TOP_freq_fll        := glj_fll
+PNR_TOP_acq_corr        := glj_acq_corr
+PNR_TOP_acq_energy      := glj_acq_energy
+PNR_TOP_acq_peaks       := glj_acq_peaks
+
+# The early-point interpolator, the largest of the three identical points
+PNR_PARAMS_interp_farrow := FIRST=0
+# One eighth of the 256-cell correlator bank
+PNR_PARAMS_acq_corr := CELLS=32
+
+# ============================================================================
+# Rules
+# ============================================================================
+
+define pnr_rules
+PNR_FLOW_$(1) = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(ROOT)/syn/config.mk FLOW_HOME=$(FLOW_HOME) \
+  WORK_HOME=$(ROOT)/$(PNR_ROOT)/$(1) GLJ_TOP=$(PNR_TOP_$(1)) \
+  GLJ_FLIST=$(ROOT)/$(TOP_FLIST) GLJ_PARAMS="$(PNR_PARAMS_$(1))" \
+  NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr-$(1)
+pnr-$(1):
+	@mkdir -p $(PNR_ROOT)/$(1)
+	@echo "pnr: $(1) ($(PNR_TOP_$(1)) $(PNR_PARAMS_$(1))), log $(PNR_ROOT)/$(1)/flow.log"
+	@TMPDIR=/tmp $$(PNR_FLOW_$(1)) route > $(PNR_ROOT)/$(1)/flow.log 2>&1 \
+	  || { tail -n 40 $(PNR_ROOT)/$(1)/flow.log; exit 1; }
+	@TMPDIR=/tmp $$(PNR_FLOW_$(1)) RUN_SCRIPT=$(ROOT)/scripts/pnr_metrics.tcl \
+	  GLJ_REPORT=$(ROOT)/$(PNR_ROOT)/$(1)/metrics.txt run > $(PNR_ROOT)/$(1)/metrics.log 2>&1 \
+	  || { tail -n 40 $(PNR_ROOT)/$(1)/metrics.log; exit 1; }
+	@python3 scripts/pnr_report.py $(PNR_ROOT) $(1)
+endef
+
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
+
+.PHONY: pnr pnr-report
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
+
+pnr-report:
+	@python3 scripts/pnr_report.py $(PNR_ROOT) $(PNR_UNITS)
