@@ -6,15 +6,17 @@
 module glj_acq_corr
   import glj_pkg::*;
   import glj_acq_pkg::*;
-(
+#(
+    parameter int CELLS = ACQ_CELLS
+) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     input  logic                               i_valid,
     input  logic                               i_first,
     input  logic                               i_last,
     input  glj_acq_term_t [ACQ_CHIP_PAIRS-1:0] i_terms,
-    input  logic          [     ACQ_CELLS-1:0] i_tap_i,
-    input  logic          [     ACQ_CELLS-1:0] i_tap_q,
+    input  logic          [         CELLS-1:0] i_tap_i,
+    input  logic          [         CELLS-1:0] i_tap_q,
     input  logic                               i_shift,
     output glj_acq_corr_t                      o_cell,
     output glj_acq_corr_t                      o_next
@@ -26,10 +28,10 @@ module glj_acq_corr
 
   // Each correlator picks the term of its chip pair and accumulates it. This
   // is the one-clock recurrence of the unit.
-  glj_acq_corr_t [ACQ_CELLS-1:0] acc_r;
-  glj_acq_corr_t [ACQ_CELLS-1:0] shadow_r;
+  glj_acq_corr_t [CELLS-1:0] acc_r;
+  glj_acq_corr_t [CELLS-1:0] shadow_r;
 
-  for (genvar lag = 0; lag < ACQ_CELLS; lag++) begin : g_cell
+  for (genvar lag = 0; lag < CELLS; lag++) begin : g_cell
 
     glj_acq_term_t term;
     glj_acq_corr_t start;
@@ -49,7 +51,7 @@ module glj_acq_corr
     // Dump on the last sample of a dwell, then shift out towards lag 0
     glj_acq_corr_t shifted;
 
-    if (lag < ACQ_CELLS - 1) begin : g_inner
+    if (lag < CELLS - 1) begin : g_inner
       assign shifted = shadow_r[lag+1];
     end else begin : g_end
       assign shifted = shadow_r[lag];
