@@ -364,9 +364,10 @@ jump engine free.
    * - Command accepted to arm held at the head
      - L + 6, and at least 15
 
-The interface requires a start index at least 64 clocks' worth of samples
-ahead, so the jump engine must respond within 58 clocks. Queued commands of
-other channels add their own load times.
+The interface places the arm at most the jump latency plus 6 clocks after
+the command, under 70 clocks, so the jump engine must respond within 64
+clocks. The assertion ``a_latency`` of ``glj_jump`` checks that limit on
+every jump. Queued commands of other channels add their own load times.
 
 2.5 Acquisition
 ---------------
@@ -459,7 +460,8 @@ Track and lock-lost events also carry the deciding segment number.
 
 A cause sets its IRQ_RAW bit on the clock of its event. A write of one to
 IRQ_STATUS clears the bit unless the event occurs on the same clock.
-``o_irq`` is the OR of IRQ_RAW and IRQ_ENABLE, from flops. The causes raised
+``o_irq`` is the OR of the IRQ_RAW bits whose IRQ_ENABLE bit is set, formed
+from flops. The causes raised
 here are start refused, lock lost, record dropped, gain word late
 (``i_late_event``), saturation (``i_sat_event``), acquisition done,
 acquisition failed and capture aborted.
@@ -475,8 +477,13 @@ field, so a written row holds no unknown bits. One flag per channel records
 that the row has been written since reset, and APB reads of an unwritten row
 return the reset values. The other readers never read an unwritten row for a
 run, because a start needs a valid configuration. The tables are listed below.
-Widths are for the 32-channel build, which maps each table to
-``fakeregfile_32x46`` tiles.
+Widths and tiles are for the 32-channel build, which maps each table to
+``fakeregfile_32x46`` tiles with ``GLJ_MACROS``. The three tables of the
+acquisition path (``glj_ctrl_acq`` and the check table) exist only with
+``ACQ_EN = 1``, so the control block takes 22 tiles in the default build and
+13 in the build without acquisition. The 64-word record FIFO of
+``glj_ctrl_rec`` is 129 bits wide and takes three ``fakeregfile_128x64``
+tiles in both builds.
 
 .. list-table:: Control block tables
    :header-rows: 1
@@ -486,37 +493,44 @@ Widths are for the 32-channel build, which maps each table to
      - Reader and read clock
      - Fields
      - Bits
+     - Tiles
    * - ``glj_ctrl_regs.u_cfg_table``
      - APB configuration write
      - APB, setup clock of a read or START command
      - Every field of ``glj_ctrl_ch_cfg_t``
      - 254
+     - 6
    * - ``glj_ctrl_regs.u_gain_table``
      - ``i_gain_wr``
      - APB, setup clock of a CH_AGC_GAIN read
      - Gain
      - 16
+     - 1
    * - ``glj_ctrl_load.u_cfg_table``
      - APB configuration write
      - Loader, clock before the issue, held to the NCO word
      - Every field of ``glj_ctrl_ch_cfg_t``
      - 254
+     - 6
    * - ``glj_ctrl_acq.u_cfg_table``
      - APB configuration write
      - Command builder, clock before the head issue
      - ``glj_ctrl_acq_cfg_t`` (codes, degree, spacing, period, start chip,
        window)
      - 174
+     - 4
    * - ``glj_ctrl_acq.u_state_table``
      - Start event (row) or retry (attempt), start first
      - Command builder, clock before the head issue
      - S_A, attempt
      - 36
+     - 1
    * - ``glj_ctrl.u_check_table``
      - APB configuration write
      - Re-acquisition check, two clocks before the start
      - ``glj_ctrl_acq_cfg_t``
      - 174
+     - 4
 
 The written flags are ``cfg_written_r`` (configuration tables) and
 ``gain_written_r`` (gain table), one bit per channel each.
@@ -632,5 +646,5 @@ written from the interface and run with assertions on.
 The head test covers arms for the next sample and starts out of acquire as
 well. The five tests pass with ``make test-head test-ctrl test-ctrl_32
 test-ctrl_acq0 test-ctrl_rec``, and ``glj_top`` passes the lint and
-elaboration checks in both shipped builds. No top-level test runs an
-acquisition yet.
+elaboration checks in both shipped builds. Acquisition through
+``glj_top`` is covered by the ``top_acq_*`` tests of the verification plan.
