@@ -410,6 +410,10 @@ The modules are listed below.
      - rtl/acq/glj_acq_decide.sv
      - Threshold products, comparison and positions
 
+``glj_acq_corr`` has one parameter, ``CELLS``, the number of correlators,
+which defaults to ``ACQ_CELLS`` (256). Only the layout slice of the bank
+sets it lower.
+
 The RAMs are one 2,048 x 32 ``glj_ram_1p`` for the capture
 (fakeram7_2048x39) and two 128 x 64 ``glj_ram_1r1w`` for the noncoherent
 sums (fakeregfile_128x64). The correlator and shadow banks are 15,360 flops

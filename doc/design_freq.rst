@@ -74,7 +74,7 @@ The ports are listed below. Types are those of glj_pkg.
      - Current generation of every channel
    * - ``i_seg_valid``, ``i_seg``
      - in
-     - glj_seg_result_t
+     - logic, glj_seg_result_t
      - Segment results, at most one per clock
    * - ``i_track_note``
      - in
@@ -94,7 +94,7 @@ The ports are listed below. Types are those of glj_pkg.
      - Lock report, one per segment
    * - ``o_interval_valid``, ``o_interval``
      - out
-     - glj_interval_result_t
+     - logic, glj_interval_result_t
      - Interval result, one-clock pulse
    * - ``o_fifo_overflow``
      - out
