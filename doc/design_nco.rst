@@ -201,12 +201,12 @@ spur under its own window leakage.
 1.7 Implementation
 ------------------
 
-Synthesized on its own at the slow corner with the frequency copy still in
-flops, ``glj_nco`` was 51,000 cells after floorplan with a worst setup slack
-of 780 ps at 2,604 ps. The twelve derotation multipliers account for 28,400
-of the cells. These figures were taken with the frequency copy in flops.
-With ``GLJ_MACROS`` the phase and frequency tables take one fakeregfile_32x46
-tile each.
+With ``GLJ_MACROS`` the phase and frequency tables take one
+fakeregfile_32x46 tile each. In the ACQ_EN = 0, FLL_EN = 0 build synthesized
+at the slow corner, ``glj_nco`` is 40,336 cells, of which 3,598 are flops,
+and two macros after floorplan, with at least 1,287 ps of setup slack on
+paths into and out of the unit at 2,604 ps. The unit has no build parameter,
+so the default build holds the same logic.
 
 2. Ports
 ========

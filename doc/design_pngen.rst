@@ -21,7 +21,8 @@ the interface specification, section 4.1.
 -------------
 
 Each channel's context holds the I state, the Q state and the code index of
-the next chip. It is kept in a ``glj_ram_1r1w`` of 32 rows of 75 bits. The
+the next chip. It is kept in a ``glj_ram_1r1w`` of 32 rows of 75 bits, which
+maps to two ``fakeregfile_32x46`` tiles with ``GLJ_MACROS``. The
 context and the channel's code configuration (section 1.3) are read on the
 clock a sample enters, and the updated context is written back two clocks
 later. A sample of the same channel at distance 1 or 2 takes the context from
@@ -268,28 +269,29 @@ The ports are listed in the following table.
 =================
 
 The synthesis results at the slow corner after floorplan are listed in the
-following table, for each unit synthesized on its own at 2,604 ps.
+following table. They come from the ACQ_EN = 0, FLL_EN = 0 build at
+2,604 ps, and neither unit has a build parameter. The slack is the worst of
+the paths into and out of the unit. ``glj_pngen`` is not reported apart from
+``glj_track``, which contains it.
 
 .. list-table:: Synthesis results
    :header-rows: 1
 
    * - Unit
      - Cells
-     - Area (um2)
+     - Flops
+     - Macros
      - Worst setup slack (ps)
    * - ``glj_jump``
-     - 27,000
-     - 3,700
-     - 1,481
-   * - ``glj_pngen`` (inside ``glj_track``)
-     - 51,400
-     - 7,080
-     - 1,112
-
-The ``glj_pngen`` row was measured with the configuration held as a flop copy
-of 7,200 flops with 32-way read multiplexers, which made up most of the code
-bank. That copy is now the configuration table of section 1.3, and the unit
-has not been synthesized alone since.
+     - 27,442
+     - 2,960
+     - 0
+     - 1,975
+   * - ``glj_track`` with ``glj_pngen``
+     - 10,375
+     - 2,170
+     - 12
+     - 1,616
 
 4. Verification
 ===============
