@@ -52,16 +52,31 @@ The targets and their pass criteria are listed in the following table.
      - Every planted fault is killed by its test or proved equivalent by
        its eqy proof in formal/eqy, apart from those listed in
        dv/mutants/known.tsv and at most two waivers
+   * - ``make mutants-eqy``
+     - eqy with slang
+     - Every eqy proof in formal/eqy is proved, one line per fault
    * - ``make synth``
      - OpenROAD flow, ASAP7
      - Synthesis and floorplan finish for each build
+   * - ``make pnr``
+     - OpenROAD flow, ASAP7
+     - Every layout unit of section 6 is routed and reported, and
+       ``make pnr-report`` reads every report
    * - ``make ci``
-     - All of the above but synthesis
+     - All of the above but ``mutants-eqy``, synthesis and layout
      - ``lint``, ``test``, ``coverage``, ``elab``, ``formal``, ``xstart`` and
        ``mutants`` pass, run in that order
 
 Continuous integration runs ``bash .ci/run``, which installs what is missing
 and then runs the targets of ``make ci``. Its last line is the test count.
+Single steps have targets of their own: ``make test-<test>`` runs one test,
+``make elab-<build>`` and ``make synth-<build>`` one build (``default`` or
+``acq0_fll0``), ``make pnr-<unit>`` one layout unit and ``make
+formal-channel-order`` the channel order proof of the record path alone.
+``make help`` prints the main targets and ``make clean`` removes the outputs
+of lint, test, coverage, elaboration, synthesis, formal and mutant runs.
+The accuracy and acquisition runs are described in the measured accuracy
+document.
 
 2. Lint
 =======
@@ -155,7 +170,7 @@ ROMs and are only listed in the log.
 
 ``syn/config.mk`` configures the OpenROAD flow for ASAP7 with the slang
 frontend, ``SYNTH_ARGS = -noabc``, hierarchical synthesis and the macros of
-section 6.2. The memory limit of the flow is raised to 32768 bits so that
+section 7.2. The memory limit of the flow is raised to 32768 bits so that
 ROMs, which become logic, pass. Writable arrays are held to 4096 bits by
 ``make elab``. Timing is checked at the WC corner, and the BC corner is loaded
 as well. ``make synth`` runs the steps ``synth`` and ``floorplan`` for each
@@ -182,10 +197,49 @@ level of instance names), its cell count, macro count, area and the worst
 setup slack of paths ending in and starting from the unit. Paths from
 ``i_rst_n`` are left out because the reset is not buffered before placement.
 
-6. Common cells
+6. Layout
+=========
+
+``make pnr`` lays out each unit of the default build alone through detailed
+route in the OpenROAD flow, with the settings of section 5, because the whole
+``glj_top`` does not fit one ASAP7 layout run on a 24 GB machine. Each unit
+runs at its shipped parameters in ``build/pnr/<unit>``, with
+``PNR_CORES`` threads (``JOBS`` by default). After the route,
+``scripts/pnr_metrics.tcl`` writes the unit's figures and
+``scripts/pnr_report.py`` prints one row per unit: area, utilisation, macros,
+worst and total negative setup slack at WC, worst hold slack at BC, DRC
+violations after detailed route and total power at WC. The report fails on a
+missing file, a missing section or a line that it cannot parse.
+``make pnr-report`` prints the table again from the reports on disk. A unit
+that is too large for one run is laid out as its largest submodules or as a
+slice of a repeated array. The layout units are listed below.
+
+.. list-table:: Layout units
+   :header-rows: 1
+
+   * - Unit
+     - Top module
+     - Parameters
+   * - ``head``, ``track``, ``agc``, ``jump``, ``nco``, ``ctrl``
+     - ``glj_head``, ``glj_track``, ``glj_agc``, ``glj_jump``, ``glj_nco``,
+       ``glj_ctrl``
+     - Defaults
+   * - ``interp_halfband``, ``interp_farrow``, ``interp_dll``
+     - ``glj_interp_halfband``, ``glj_interp_farrow``, ``glj_dll``
+     - ``FIRST = 0`` for the Farrow point, the early point, which is the
+       largest of the three
+   * - ``freq_input``, ``freq_segment``, ``freq_finalise``, ``freq_fll``
+     - ``glj_freq_input``, ``glj_freq_segment``, ``glj_finalise``,
+       ``glj_fll``
+     - Defaults
+   * - ``acq_corr``, ``acq_energy``, ``acq_peaks``
+     - ``glj_acq_corr``, ``glj_acq_energy``, ``glj_acq_peaks``
+     - ``CELLS = 32`` for the correlators, one eighth of the bank
+
+7. Common cells
 ===============
 
-6.1 RAM wrappers
+7.1 RAM wrappers
 ----------------
 
 Every array is placed behind ``glj_ram_1r1w`` or ``glj_ram_1p``. Both have a
@@ -197,13 +251,16 @@ word. The read data of ``glj_ram_1p`` changes only after a cycle with
 Neither wrapper has a reset, and a word that was never written reads as an
 unknown value.
 
-6.2 Macro mapping
+7.2 Macro mapping
 -----------------
 
 Without ``GLJ_MACROS``, every array is a behavioural array. With
 ``GLJ_MACROS`` (synthesis, and simulation of the mapping), an array of more
-than 4096 bits is mapped as given in the following table. Any other shape
-over 4096 bits stops elaboration with an error.
+than 4096 bits is mapped as given in the following table. A
+``glj_ram_1r1w`` of exactly 32 rows, a per-channel table, is mapped to
+``fakeregfile_32x46`` tiles whatever its width, because a flop copy would
+need a 32-way read multiplexer. Any other shape over 4096 bits stops
+elaboration with an error.
 
 .. list-table:: Macro mapping
    :header-rows: 1
@@ -226,14 +283,17 @@ over 4096 bits stops elaboration with an error.
      - one macro
 
 The last column is padded with zeros and its spare read bits are left
-unused. All write mask bits are tied high. The macro read data is registered
+unused. The write mask ``i_wr_mask`` of ``glj_ram_1r1w`` drives the macro's
+bit mask, so a table row can be written one field at a time, and the spare
+bits of the last column are never written. ``glj_ram_1p`` writes whole
+words. The macro read data is registered
 on the clock, so the wrappers keep their one-clock latency. The macros give
 no defined output after an idle or write cycle, so a mapped wrapper holds the
 last read word in a register of WIDTH bits and selects it while no new read
 data is due. The simulation models in ``rtl/macros`` drive unknown data in
 that case to prove the hold.
 
-6.3 FIFO
+7.3 FIFO
 --------
 
 ``glj_fifo`` is a synchronous show-ahead FIFO. ``o_pop_data`` is the oldest
@@ -245,7 +305,7 @@ keeps the two oldest words in a register stage. A push into an empty or
 nearly empty FIFO goes straight to that stage, so both storage forms have
 the same timing at the ports and sustain one push and one pop per clock.
 
-6.4 Multiplier
+7.4 Multiplier
 --------------
 
 ``glj_mult`` registers its operands and then its product. ``o_p`` holds the
