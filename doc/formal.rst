@@ -20,7 +20,7 @@ outputs after reset.
 1. Running
 ==========
 
-The targets are listed in the following table. Both are defined in
+The targets are listed in the following table. They are defined in
 ``formal/formal.mk`` and write below ``build/formal``.
 
 .. list-table:: Targets
@@ -34,6 +34,9 @@ The targets are listed in the following table. Both are defined in
        (``FORMAL_JOBS``, 4 by default)
      - Every task and run prints ``PASS``. The summary is
        ``build/formal/summary.txt``.
+   * - ``make formal-channel-order``
+     - The task ``prove_channel_order`` of the record path alone
+     - The task prints ``PASS``
    * - ``make xstart``
      - Icarus run of both shipped builds from unknown flops
      - Both builds print ``PASS``
@@ -239,7 +242,8 @@ exact.
 The record path is proven with 2 channels and a record FIFO of 4 words. The
 framing, order and channel order tasks use source queues of 1 record, because
 ``abc pdr`` has not decided them with queues of 2 in 80 minutes since the
-record builder took its order queue, and the other tasks use queues of 2.
+record builder took its order queue. ``prove_grant`` also uses queues of 1,
+and ``prove_entry`` and ``prove_hold`` use queues of 2.
 Records enter with free channel, generation, event
 code and run-end flag, and all other fields zero. The wrapper may mark one
 offered record of any source with a first mark, and a record offered on a
@@ -390,8 +394,7 @@ are read back at the end. On every clock after reset
 7.3 Result
 ----------
 
-Every check passes in both builds except one. ``m_axis_rec_tlast`` is
-unknown on every clock on which ``m_axis_rec_tvalid`` is low, because it is
-taken from the output stage of the record FIFO, which has no reset. The run
-reports this as a failure until TLAST is gated with TVALID in
-``glj_ctrl_rec``.
+Every check passes in both builds. ``m_axis_rec_tlast`` is taken from the
+output stage of the record FIFO, which has no reset, so ``glj_ctrl_rec``
+gates it with the FIFO's empty flag, a reset count. It is therefore low on
+every clock without a record word after the first reset edge.
