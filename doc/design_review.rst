@@ -102,7 +102,7 @@ The table below lists the faults of the first review.
      - Serious
      - Three evaluations per chip at a programmable half-spacing (default
        1/8 chip) and a coherent residual in the record.
-     - ``interp_bias``; ``make uc2`` (0.01216 chip RMS)
+     - ``interp_bias``; ``make uc2`` (code-phase RMS below 1/64 chip)
    * - 1.10
      - Acquisition detection probability about 0.88 to 0.92 with straddle,
        quantisation and carrier losses.
@@ -167,7 +167,7 @@ The table below lists the faults of the first review.
        -0.064 dB.
      - Minor
      - Blocks of 128 to 1,024 samples, bias stated per length.
-     - ``dv/theory/crb.py``; ``make uc4`` (mean error within 0.022 dB)
+     - ``dv/theory/crb.py``; ``make uc4`` (mean steady error within 0.05 dB)
    * - 1.20
      - The budgets depend on whether chip SNR is per chip or per sample and on
        the pulse shape.

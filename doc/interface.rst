@@ -69,7 +69,7 @@ default build and the build with ``ACQ_EN = 0`` and ``FLL_EN = 0``.
      - Meaning
    * - ``NUM_CHANNELS``
      - 32
-     - Number of channels, 1 to 32 (smaller values for formal runs and layout)
+     - Number of channels, 1 to 32 (smaller values for formal runs and unit tests)
    * - ``ACQ_EN``
      - 1
      - 1 includes blind acquisition (``glj_acq``)
