@@ -13,26 +13,64 @@ code phase of the pilot, its carrier frequency by phase-slope regression over
 up to 150 segments of 256 chips, and its level, and it closes an AGC loop in
 1/64 dB steps through the channelizer that feeds it. All 32 channels share one
 input stream at up to one sample per clock at 384 MHz. The block is written in
-SystemVerilog for the ASAP7 flow.
+SystemVerilog for the ASAP7 flow. This is release 1.0 of the block.
 
 ## Block diagram
 
+The units and connections of `glj_top` are drawn below. `glj_acq` is present
+in the default build only.
+
 ```
- s_axis_sample ─► glj_head ─► glj_interp ─► glj_nco ─► glj_track ─► glj_freq ─► glj_ctrl ─► m_axis_rec
- (I, Q, channel)  index,      half-band,    phase,     E/P/L        CORDIC,     states,
-                  run mode,   cubic E/P/L,  derotate   correlators  unwrap,     records,
-                  starts      DLL filter               glj_pngen    regression, APB, irq
-                     │             ▲                   code bank    FLL             │
-                     │             └── DLL, FLL and mode tables ◄───────────────────┘
-                     └─► glj_agc ─► m_axis_gain                    glj_jump (LFSR jumps)
-                                                       └─► glj_acq (capture, 256 correlators,
-                                                           peak list, decision) ─► glj_ctrl handoff
+                                ┌───────────── mode table writes ──────────────────┐
+                                │ ┌───── DLL discriminator, FLL table ┐            │
+                                ▼ ▼                                   │            │
+ s_axis_sample ─► glj_head ─► glj_interp ─► glj_nco ─► glj_track ─► glj_freq       │
+                   ▲   │                       │       (glj_pngen)       │         │
+                   │   │                       │                         │         │
+                   │   │                       │          lock reports,  │         │
+                   │   │                       │              intervals  │         │
+                   │   │                       │                         ▼         │
+                   │   │                       └─► glj_acq ◄────────► glj_ctrl ────┘
+                   │   │                             ▲ │ commands,    │ ▲ │ │
+                   │   │                             │ ▼ results      │ │ │ ├─► m_axis_rec, o_irq
+                   │   │                           glj_jump_arb ◄─────┘ │ │ └◄─► APB4
+                   │   │                             ▲ │  start jumps   │ │
+                   │   │                             │ ▼                │ │
+                   │   │                            glj_jump            │ │
+                   │   └─► glj_agc ─► m_axis_gain                       │ │
+                   │         └─── gain words, counts, events ───────────┘ │
+                   └───────────── arm, stop, AGC enable ──────────────────┘
 ```
+
+Besides the drawn paths, `glj_ctrl` writes the per-channel configuration into
+the tables of `glj_interp`, `glj_nco`, `glj_track` and `glj_freq`, and drives
+the global loop and AGC settings and the channel generations. `glj_head`
+sends every channel's sample index to `glj_agc` and `glj_ctrl`, and its start
+events to `glj_ctrl`. `glj_agc` tells `glj_acq` which gain words the
+channelizer has taken, and `glj_interp` reports missing loop table entries to
+`glj_ctrl`.
+
+Per-channel state lives in RAM tables next to the logic that reads it, one
+writer per table, so flip-flops hold only the state that reset must clear.
+With `GLJ_MACROS` each table maps to ASAP7 register-file tiles. The macros of
+each unit in the default build are listed below.
+
+| Unit | Tables | Macros |
+|---|---|---|
+| glj_head | Arm table | 1 `fakeregfile_32x46` |
+| glj_interp | Context, configuration, DLL, FLL and mode tables, DLL integrator | 19 `fakeregfile_32x46` |
+| glj_nco | Phase and frequency | 2 `fakeregfile_32x46` |
+| glj_track | Correlator context, code bank context and configuration | 12 `fakeregfile_32x46` |
+| glj_agc | Power context, apply index, loop state, gain word | 6 `fakeregfile_32x46` |
+| glj_freq | Segment FIFO, context, segment state, FLL state and correction, snapshot queue, configuration | 37 `fakeregfile_32x46` |
+| glj_ctrl | Configuration copies, gain, acquisition configuration and state, check table; record FIFO | 22 `fakeregfile_32x46`, 3 `fakeregfile_128x64` |
+| glj_acq | Capture buffer; noncoherent sums | 1 `fakeram7_2048x39`, 2 `fakeregfile_128x64` |
+| glj_jump, glj_jump_arb | None | – |
 
 ## Features
 
-- 32 channels, one sample per clock in any channel order, context RAMs with
-  forwarding for same-channel samples.
+- 32 channels, one sample per clock in any channel order, with forwarding for
+  samples of one channel on consecutive clocks.
 - Codes defined by software as Galois LFSR polynomial and seed pairs of degree
   2 to 25, truncated to any period from 2 to 2^25 − 1, with a GF(2) jump engine
   for starts at any code phase.
@@ -45,46 +83,78 @@ SystemVerilog for the ASAP7 flow.
   phase prediction, 48-bit regression sums, separate interval finalisation,
   second-order FLL.
 - Blind acquisition (default build): capture of 8,192 derotated samples at
-  4 bits, 256 half-chip correlators against a replica lane of glj_pngen,
+  4 bits, 256 half-chip correlators against a replica lane of the code,
   256-chip coherent and 16-fold noncoherent cell and straddle energies,
   a four-entry peak list and a threshold on the noise floor, windows of up
   to 4,096 chips, a queue in start order, retries and handoff to pull-in at a
-  fixed distance from the capture.
+  fixed distance from the capture. `glj_jump_arb` shares the jump engine
+  between the replica lane and the start loader, the replica lane first.
 - Per-channel AGC over blocks of 128 to 1,024 samples with a log2 table,
   a PI loop with gains per block length, a step update above 2 dB, fast
   attack on saturation with a clip term, block realignment after a large
   correction, and gain words that carry their apply index.
-- APB4 registers, a level interrupt and 128-bit measurement records.
-- Per-channel configuration and loop state in register-file RAM tables
-  (ASAP7 `fakeregfile_32x46`) with forwarding, one writer per table and
-  written flags, so flip-flops hold only the per-channel state that reset
-  must clear.
+- APB4 registers with at most one wait state, a level interrupt and 128-bit
+  measurement records (track, event and acquisition records).
+- Synchronous active-low reset, after which every channel is idle and every
+  register holds its reset value.
 
 The interface, registers and record formats are specified in
-`doc/interface.rst`.
+`doc/interface.rst`, and the design of each unit in `doc/design_*.rst`.
 
 ## Builds
 
-| Build | Parameters | Content |
-|---|---|---|
-| Default | `ACQ_EN=1 FLL_EN=1` | Every unit, FLL closed into the NCO |
-| Tracking only | `ACQ_EN=0 FLL_EN=0` | No acquisition, NCO at its programmed frequency, regression reported |
+Release 1.0 ships the two builds listed below. Both report VERSION
+0x00010000, and the BUILD register tells them apart.
+
+| Build | Parameters | BUILD | RAM macros | Content |
+|---|---|---|---|---|
+| Default | `ACQ_EN=1 FLL_EN=1` | 0x00000320 | 99 `fakeregfile_32x46`, 5 `fakeregfile_128x64`, 1 `fakeram7_2048x39` | Every unit, FLL closed into the NCO |
+| Tracking only | `ACQ_EN=0 FLL_EN=0` | 0x00000020 | 84 `fakeregfile_32x46`, 3 `fakeregfile_128x64` | No acquisition, NCO at its programmed frequency, regression reported |
+
+`NUM_CHANNELS` (default 32) is lowered only for formal proofs and unit tests.
 
 ## Running
 
 The test command is `make ci`. `bash .ci/run` installs what is missing and
-calls its targets in this order.
+calls its targets in the order of the first table.
 
 | Target | Content |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both shipped builds, with and without macro mapping |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds and the common cells, with and without macro mapping |
 | `make test` | Unit and top-level tests on fixed seeds, assertions on, random initial state, with line and cover-property coverage |
 | `make coverage` | Merge of the coverage of `make test`, lines and branches per unit and the test plan's cover points |
-| `make elab` | Yosys checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys checks for latches, loops, undriven and multiply driven nets, both builds with and without macros |
 | `make formal` | SymbiYosys proofs of the FIFO, the head, the jump arbiter and the record path, channel order at the record port included (doc/formal.rst) |
-| `make xstart` | glj_top from unknown state through reset in Icarus |
+| `make xstart` | glj_top from unknown state through reset, the Yosys netlist in Icarus |
 | `make mutants` | Planted one-line faults of dv/mutants/mutants.tsv, each run against its test or proved equivalent by eqy |
 
+The other targets are listed below. They are not part of `make ci`.
+
+| Target | Content |
+|---|---|
+| `make help` | Summary of the main targets |
+| `make test-NAME` | One test, for example `make test-regs` |
+| `make elab-default`, `make elab-acq0_fll0` | Elaboration checks of one build |
+| `make formal-channel-order` | Channel order proof of the record path alone |
+| `make mutants-eqy` | Every eqy proof of formal/eqy, one line per fault (`make eqy-m06` for one) |
+| `make synth` | Synthesis and floorplan of both builds in the OpenROAD flow for ASAP7, with a per-unit report |
+| `make synth-default`, `make synth-acq0_fll0` | Synthesis and floorplan of one build |
+| `make pnr` | Layout of each unit of the default build through detailed route in the OpenROAD flow, then the per-unit table of `make pnr-report` |
+| `make pnr-UNIT` | Layout of one unit, for example `make pnr-nco` (units in syn/pnr.mk) |
+| `make pnr-report` | Per-unit table of area, utilisation, macros, setup and hold slack, DRC count and power from the layout reports |
+| `make uc1`, `make uc1_open` | Use case 1, frequency accuracy, default and ACQ_EN=0 FLL_EN=0 build |
+| `make uc2` | Use case 2, code-phase accuracy, single path and two-ray |
+| `make uc4` | Use case 4, AGC settling after 30 dB steps and steady error per block length |
+| `make corners` | Unwrap, truncated periods and code Doppler corners |
+| `make check_model` | The model's own records of the accuracy runs against the Cramér-Rao bounds |
+| `make accuracy` | `uc1`, `uc1_open`, `uc2`, `uc4`, `corners` and `check_model` in one run |
+| `make uc3` | Use case 3, 100 acquisition trials and 100 noise-only searches through glj_top |
+| `make uc3_long` | Use case 3 over 1,000 trials and searches on seed 2 |
+| `make acq_theory` | Threshold, losses and detection probability of the specified acquisition |
+| `make acq_mc` | NumPy Monte Carlo of the specified acquisition, compared with the uc3 runs on disk |
+| `make clean` | Removes the outputs of lint, test, coverage, elaboration, synthesis, formal and mutant runs |
+
+The accuracy and acquisition runs are described in doc/results.rst.
 Tests listed in `dv/known_failures.txt` are reported as known issues and do
 not fail the run. Tests with the same top and options share one simulator.
 
@@ -92,12 +162,6 @@ Software sees the block through the C header `sw/glj_regs.h`
 (doc/software.rst). The `regs` test compiles it and compares every offset,
 field and reset value with the register package and the tables of
 doc/interface.rst.
-
-Longer runs are separate targets: `make uc1`, `make uc1_open`, `make uc2`,
-`make uc4`, `make corners`, `make check_model` (accuracy, doc/results.rst),
-`make uc3`, `make uc3_long`, `make acq_mc` and `make acq_theory`
-(acquisition, doc/results.rst section 6),
-and `make synth` (synthesis and floorplan in the OpenROAD flow for ASAP7).
 
 ## Results
 
