@@ -226,8 +226,8 @@ slice of a repeated array. The layout units are listed below.
      - Defaults
    * - ``interp_halfband``, ``interp_farrow``, ``interp_dll``
      - ``glj_interp_halfband``, ``glj_interp_farrow``, ``glj_dll``
-     - ``FIRST = 0`` for the Farrow point, the early point, which is the
-       largest of the three
+     - ``FIRST = 0`` for the Farrow point (the early point, one of three
+       identical datapaths)
    * - ``freq_input``, ``freq_segment``, ``freq_finalise``, ``freq_fll``
      - ``glj_freq_input``, ``glj_freq_segment``, ``glj_finalise``,
        ``glj_fll``
