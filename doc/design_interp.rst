@@ -288,8 +288,11 @@ unknown row from being used are listed below.
      - The glj_ctrl start sequence writes both fields before every arm
        (glj_ctrl design, section 2.4)
    * - DLL, FLL, mode
-     - ``written_r``, one flop per channel, cleared in reset and set by a
-       write. A row not written reads as no entry.
+     - ``written_r``, one flop per channel, cleared in reset and by the
+       channel's start sample at the update stage, and set by a write. A row
+       not written in the current run reads as no entry, so an entry of an
+       old run cannot match after the 4-bit generation has wrapped. A write
+       on the clock of the clear wins.
    * - Integrator
      - ``written_r`` as above. A row not written restarts the integrator.
 
@@ -467,16 +470,19 @@ segment or an interval has ended before is kept in ``seg_seen`` and
 6.2 DLL filter
 --------------
 
-glj_dll implements the interface specification (section 7.3) in
-2^-24 sample per chip with D in Q1.15:
+glj_dll implements the interface specification (section 7.3) with D in
+Q1.15. The integrator I is kept in 2^-44 sample per chip and the rate r in
+2^-24 sample per chip:
 
-   I = sat(I + (DLL_KI x D) >>> 20)
+   I = sat(I + DLL_KI x D)
 
-   r = sat(I + (DLL_KP x D) >>> 12)
+   r = sat((I >>> 20) + (DLL_KP x D) >>> 12)
 
-where sat clamps to +-2^21 (+-2^-3 sample per chip) and >>> is an arithmetic
-shift. The integrator is clamped to the same range as the rate to avoid
-windup. It restarts at zero on the first discriminator of a generation, and on
+where sat clamps to +-2^-3 sample per chip (2^41 and 2^21 in the two units)
+and >>> is an arithmetic shift. The KI product is added whole, and I is
+floored only where the rate is formed, because flooring every increment
+biases the integrator towards negative rates. The integrator is clamped to
+the same range as the rate to avoid windup. It restarts at zero on the first discriminator of a generation, and on
 a segment 0 unless that segment follows the channel's own segment 65535. The
 table write {gen, segment, seg_unit, r} leaves four clocks after the
 discriminator. The integrators and their tags are kept in the integrator
