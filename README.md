@@ -46,9 +46,10 @@ Besides the drawn paths, `glj_ctrl` writes the per-channel configuration into
 the tables of `glj_interp`, `glj_nco`, `glj_track` and `glj_freq`, and drives
 the global loop and AGC settings and the channel generations. `glj_head`
 sends every channel's sample index to `glj_agc` and `glj_ctrl`, and its start
-events to `glj_ctrl`. `glj_agc` tells `glj_acq` which gain words the
-channelizer has taken, and `glj_interp` reports missing loop table entries to
-`glj_ctrl`.
+events to `glj_ctrl`. `glj_jump_arb` returns each jump response to its requester,
+the replica lane of `glj_acq` or the start loader of `glj_ctrl`. `glj_agc`
+tells `glj_acq` which gain words the channelizer has taken, and `glj_interp`
+reports missing loop table entries to `glj_ctrl`.
 
 Per-channel state lives in RAM tables next to the logic that reads it, one
 writer per table, so flip-flops hold only the state that reset must clear.
