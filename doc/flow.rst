@@ -8,10 +8,10 @@
 Gilleleje-PSK build flow
 #############################
 
-The design is checked by the make targets at the top of the repository. Each
-of them covers both shipped builds, the default build and the build with
-``ACQ_EN = 0`` and ``FLL_EN = 0``. Every output goes below ``build/``, which
-is not tracked.
+The design is checked by the make targets at the top of the repository. The
+checks cover both shipped builds, the default build and the build with
+``ACQ_EN = 0`` and ``FLL_EN = 0``, and the layout runs on the units of the
+default build. Every output goes below ``build/``, which is not tracked.
 
 1. Targets
 ==========
