@@ -407,13 +407,95 @@ segment. The FLL unit is the segment in pull-in and the interval in track.
 7.1 Phase and magnitude
 -----------------------
 
-For segment j, theta_j is the angle of P_j in turns and \|E_j\|, \|P_j\|,
-\|L_j\| are the magnitudes, expressed in units of 2^11 of the correlation sum
-and saturated to 16 bits, rounded to nearest within ±1 LSB. The block
-computes them with a 16-iteration vectoring CORDIC, the angle to within 2 LSB
-of a 16-bit turn. The DLL discriminator below is formed from these 16-bit
-magnitudes and rounded to nearest in units of 2^-15, with +1 saturated to
-1 - 2^-15.
+For segment j, theta_j is the angle of P_j in turns, and \|E_j\|, \|P_j\| and
+\|L_j\| are the magnitudes of E_j, P_j and L_j in units of 2^11 of the
+correlation sum. Each comes from its own sum through a 16-iteration vectoring
+CORDIC, which is defined here bit for bit. The real part I and the imaginary
+part Q of a sum are signed 28-bit integers (-2^27 <= I, Q < 2^27). Every
+quantity below is an integer, and floor(v / 2^k) rounds towards minus
+infinity, as an arithmetic right shift does.
+
+1. The vector is moved to the right half-plane. For I < 0, X = -I, Y = -Q
+   and z_0 = 2^23, otherwise X = I, Y = Q and z_0 = 0. The angle z_i is
+   counted in units of 2^-24 turn.
+
+2. The vector is normalised. With m = max(X, Y) for Y >= 0 and
+   m = max(X, -Y - 1) for Y < 0, the shift is n = 27 - floor(log2 m), and
+   n = 27 when m = 0. The normalised components are::
+
+      x_0 = floor(X · 2^(n-6))
+      y_0 = floor(Y · 2^(n-6))
+
+3. Sixteen iterations follow for i = 0..15, with d_i = +1 when y_i >= 0 and
+   d_i = -1 otherwise::
+
+      x_{i+1} = x_i + d_i · floor(y_i / 2^i)
+      y_{i+1} = y_i - d_i · floor(x_i / 2^i)
+      z_{i+1} = (z_i + d_i · A_i) mod 2^24
+
+4. The magnitude is corrected for the CORDIC gain, rounded half up and
+   saturated to 16 bits::
+
+      p = floor(x_16 / 2^5) · 159188
+      M = floor((p + 2^(17+n)) / 2^(18+n))
+      magnitude = min(M, 65535)
+
+5. The angle is rounded half up to 16 bits of a turn::
+
+      T = floor((z_16 + 2^7) / 2^8) mod 2^16
+      theta = T · 2^-16 turn
+
+The values x_i and y_i stay within ±2^24, so no step wraps. The gain
+constant 159188 is 2^18 / K rounded to nearest, where
+K = prod_{i=0}^{15} sqrt(1 + 2^-2i) = 1.646760 is the gain of the
+iterations. The arctangent constants A_i are round(2^24 · atan(2^-i) / (2 pi))
+and are listed in the following table.
+
+.. list-table:: CORDIC arctangent constants
+   :header-rows: 1
+
+   * - i
+     - A_i
+     - i
+     - A_i
+   * - 0
+     - 2,097,152
+     - 8
+     - 10,430
+   * - 1
+     - 1,238,021
+     - 9
+     - 5,215
+   * - 2
+     - 654,136
+     - 10
+     - 2,608
+   * - 3
+     - 332,050
+     - 11
+     - 1,304
+   * - 4
+     - 166,669
+     - 12
+     - 652
+   * - 5
+     - 83,416
+     - 13
+     - 326
+   * - 6
+     - 41,718
+     - 14
+     - 163
+   * - 7
+     - 20,860
+     - 15
+     - 81
+
+Note that a zero sum has a magnitude of 0 and T = 18,183, because every d_i
+is then +1.
+
+The DLL discriminator of section 7.3 is formed from the 16-bit magnitudes and
+rounded to nearest in units of 2^-15, with +1 saturated to 1 - 2^-15.
 
 7.2 Phase unwrap
 ----------------
