@@ -156,21 +156,30 @@ P and L - E by a rounded right shift of 6 bits and saturation to 22 bits.
 2.2 CORDIC
 ----------
 
-``glj_cordic`` first rotates a vector with negative x by half a turn, so the
-16 iterations only have to cover the right half plane. Then the vector is
-normalised, its leading one moved to bit 21 of a 26-bit datapath, so small
-vectors keep the same relative precision as large ones. The angle accumulator
-has 24 fraction bits of a turn and is rounded to 16 bits at the end.
+``glj_cordic`` computes the recurrence of the interface specification
+(section 7.1) exactly. A vector with negative x is first rotated by half a
+turn, so the 16 iterations only have to cover the right half plane, and the
+29-bit result holds the negation of -2^27. Then the vector is normalised.
+The leading-one search runs over x OR y, with y inverted when it is negative,
+and the shift brings that leading one to bit 21 of a 26-bit datapath, so
+small vectors keep the same relative precision as large ones. Every
+iteration shift is an arithmetic right shift that truncates. The values stay
+within +-2^24, so the datapath never wraps. The angle accumulator has 24
+fraction bits of a turn and is rounded half up to 16 bits at the end.
 
-The magnitude is x times round(2^18 / K16) = 159188, where K16 = 1.64676 is
-the gain of 16 iterations. The product is shifted back by the normalisation
-shift, rounded to 2^11 units of the correlation sum and saturated to 16 bits.
-The latency is 24 clocks.
+The magnitude is formed from x >> 5, a 20-bit value, times round(2^18 / K16)
+= 159188 in a 20 x 18 ``glj_mult``, where K16 = 1.64676 is the gain of 16
+iterations. The product is shifted right by 17 plus the normalisation shift,
+and the one remaining fraction bit is rounded half up, which gives 2^11 units
+of the correlation sum. The result is saturated to 16 bits. The latency is 24
+clocks.
 
-The accuracy was measured over every 16-bit angle at nine radii from 1.3e8
-down to 5, over every vector with both components within +-64 and over
-100,000 random vectors. The radii include 57,344 and 71,680, which are prompt
-magnitudes of 28 and 35 in 2^11 units. The results are listed below.
+The accuracy against the exact angle and magnitude was measured over every
+16-bit angle at nine radii from 1.3e8 down to 5, over every vector with both
+components within +-64 and over the random and corner vectors of
+``freq_cordic`` (section 7), about a million in all. The radii include
+57,344 and 71,680, which are prompt magnitudes of 28 and 35 in 2^11 units.
+The results are listed below.
 
 .. list-table:: CORDIC accuracy
    :header-rows: 1
@@ -179,10 +188,10 @@ magnitudes of 28 and 35 in 2^11 units. The results are listed below.
      - Worst error
      - Note
    * - Angle
-     - 0.82 LSB of a 16-bit turn
-     - Specified within 2 LSB
+     - 0.83 LSB of a 16-bit turn
+     - Against the exact angle
    * - Angle below a magnitude of 64 (2^11 units)
-     - 0.81 LSB of a 16-bit turn
+     - 0.82 LSB of a 16-bit turn
      - Normalisation keeps small vectors at full precision
    * - Magnitude
      - 1 LSB
@@ -603,8 +612,9 @@ a ``glj_mult``, and the largest multiplies are 24 x 17 and 22 x 22 bits.
 
 The testbench ``tb_freq`` drives segment sums and plays glj_ctrl for the
 track decision and the note. Its reference model is a double-precision class
-written from the interface specification (section 7). Tolerances follow from
-the 2-LSB angle bound. Stimulus with exact 16-bit angles makes every pull-in
+written from the interface specification (section 7). The model takes the
+exact angle and magnitudes in place of the CORDIC recurrence of section 7.1,
+so its tolerances follow from a 2-LSB bound on the angle. Stimulus with exact 16-bit angles makes every pull-in
 FLL entry exact, and the frequency of a record must then agree within about
 one LSB of 2^-40. The code phase must agree within 1/1024 chip. The
 unwrapped phase of every segment is compared with the model's. The
@@ -635,8 +645,14 @@ The tests are listed below, with their results for the seeds in
      - Result
    * - freq_cordic
      - Every 16-bit angle at nine radii down to 5, exact grid angles,
-       corners, every vector within +-64, 100,000 random vectors
-     - Pass, angle 0.82 LSB, magnitude 1 LSB
+       corners, every vector within +-64, 100,000 random vectors, then
+       axes, powers of two, the saturation edge, half-LSB points,
+       54,000 vectors with y = -2^k and 150,000 further random vectors,
+       each against the exact values and
+       bit for bit against the recurrence of the interface specification
+       (section 7.1)
+     - Pass, 997,319 vectors bit-exact, angle within 0.83 LSB and
+       magnitude within 1 LSB of the exact values
    * - freq_exact
      - 8 staggered channels, exact angles, N = 7, nearly half a turn per
        segment on channel 0, a channel across the index wrap
