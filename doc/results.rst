@@ -22,12 +22,13 @@ tables. Each target prints its figures with PASS or FAIL and writes them to
 
 The figures of the last runs (seed 1) are listed below against the
 requirements. The DLL figures were measured with the reset gains of this
-release (DLL_KP 1,024, DLL_KI 4,096), written by the testbench
-(``ACC_PLUSARGS="+dll_kp=1024 +dll_ki=4096"``) before they became the reset
-values, and the AGC figures with the gains of section 8.1 of the
-specification. Every run also checks each record against the model with the
-tolerances of the verification plan. Every run below was clean except two of
-the four ``uc4`` runs, which are described in section 1.1.
+release (DLL_KP 1,024, DLL_KI 4,096) and the AGC figures with the gains of
+section 8.1 of the specification. Every run also checks each record against
+the model with the tolerances of the verification plan. Every run below was
+clean except two of the four ``uc4`` runs, which are described in
+section 1.1. The ``uc4`` figures are from the design before its per-channel
+state moved into register-file tables, and the other figures are from this
+release.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -38,7 +39,7 @@ the four ``uc4`` runs, which are described in section 1.1.
      - Make target
    * - Frequency RMS error, default build
      - 1.15 x CRB
-     - 1.377 Hz = 1.037 x CRB (1.329 Hz)
+     - 1.381 Hz = 1.039 x CRB (1.329 Hz)
      - ``uc1``
    * - Frequency RMS, design over model, default build
      - 1 ± 0.05
@@ -46,7 +47,7 @@ the four ``uc4`` runs, which are described in section 1.1.
      - ``uc1``
    * - Frequency RMS error, ACQ_EN = 0, FLL_EN = 0
      - 1.15 x CRB
-     - 1.424 Hz = 1.062 x CRB (1.341 Hz)
+     - 1.422 Hz = 1.060 x CRB (1.341 Hz)
      - ``uc1_open``
    * - Frequency RMS, design over model, ACQ_EN = 0, FLL_EN = 0
      - 1 ± 0.05
@@ -54,11 +55,11 @@ the four ``uc4`` runs, which are described in section 1.1.
      - ``uc1_open``
    * - Code phase RMS error, fractional delays swept
      - 1/64 chip
-     - 0.01291 chip (1/77.5)
+     - 0.01311 chip (1/76.3)
      - ``uc2``
    * - Two-ray code phase, largest distance from the model
      - 1/128 chip
-     - 0.00007 chip
+     - 0.00014 chip
      - ``uc2``
    * - Settling after a 30 dB step, worst, L = 128, 256
      - 500 µs
@@ -78,16 +79,16 @@ the four ``uc4`` runs, which are described in section 1.1.
      - ``uc4``
    * - Unwrap at 0.30 to 0.36 turn per segment, worst error
      - 5 x CRB, no slip
-     - 2.13 x CRB, largest residual 0.4997 turn
+     - 2.20 x CRB, largest residual 0.4998 turn
      - ``corners``
    * - Truncated periods with ±10 ppm code Doppler, worst code phase error
      - 1/64 chip
-     - 0.0925 chip at a period of 3 chips (FAIL), 0.0052 chip at the
-       other periods, model within 0.00002 chip
+     - 0.0921 chip at a period of 3 chips (FAIL), 0.0052 chip at the
+       other periods, model within 0.00003 chip
      - ``corners``
    * - ±10 ppm code Doppler over 900 segments, worst code phase error
      - 1/64 chip
-     - 0.0055 chip, model within 0.00001 chip
+     - 0.0054 chip, model within 0.00001 chip
      - ``corners``
 
 Use case 3 (acquisition) is measured by its own runs (section 6). Use case 5
@@ -244,9 +245,9 @@ The corner runs are listed below.
      - Default
      - 16 at Ec/N0 -3 dB, code Doppler ±10 ppm, six intervals of 150
 
-The corner runs use DLL_KP = 1,024 and DLL_KI = 4,096. The second-order
-unwrap tracker pulls in from a cold start up to about 0.365 turn per
-segment, so the unwrap corner stays below that. Its residual
+The corner runs use the reset DLL gains (DLL_KP = 1,024, DLL_KI = 4,096).
+The second-order unwrap tracker pulls in from a cold start up to about
+0.365 turn per segment, so the unwrap corner stays below that. Its residual
 then reaches nearly half a turn in the first segments.
 
 3. Reference model against theory
@@ -263,19 +264,19 @@ against the bounds of section 2.2. The results are listed below.
      - Measured
    * - Frequency RMS over CRB, default build
      - 0.85 to 1.15
-     - 1.043
+     - 1.039
    * - Frequency RMS over CRB, open build
      - 0.85 to 1.15
-     - 1.068
+     - 1.060
    * - Mean prompt magnitude over the Rician mean of the segment SNR
      - 1 ± 0.03
-     - 0.998
+     - 0.994 in both builds
    * - Code phase RMS over the coherent-residual Monte Carlo (0.01254 chip)
      - 1 ± 0.15
-     - 0.970
+     - 1.046
    * - Code phase RMS over the CRB of the samples (0.01045 chip)
      - at least 0.85
-     - 1.163
+     - 1.254
 
 The prompt magnitudes confirm the segment SNR that the frequency bound
 assumes.
@@ -287,9 +288,9 @@ The cases below were found with seed 1 on the design before its DLL
 integrator kept the fraction of its increments. That design met the
 frequency figures and matched the model's RMS to 0.1%, but its records
 differed from the model's beyond the tolerances of the verification plan.
-Every run of the current design listed in section 1 is clean against the
-model. The cases are kept because the ports alone do not show which of them
-the integrator change removed.
+Every run of use cases 1 and 2 and of the corners on the current design is
+clean against the model. The cases are kept because the ports alone do not
+show which of them the integrator change removed.
 
 .. list-table:: Design against the model before the integrator change
    :header-rows: 1
@@ -334,8 +335,8 @@ by up to 0.23 chip for tens of milliseconds. The coherent residual removes
 such a lag on long codes but not on a truncated period of a few chips, whose
 correlation differs from the one DISC_GAIN assumes, and at a period of
 3 chips the model missed by 0.37 chip. At 1,024 and 4,096 the first interval
-of that channel (-10 ppm) still misses by 0.093 chip and the second by
-0.029 chip. Gains of 4,096 and 16,384 leave 0.025 chip, and a DLL_KP of
+of that channel (-10 ppm) still misses by 0.092 chip and the second by
+0.028 chip. Gains of 4,096 and 16,384 leave 0.025 chip, and a DLL_KP of
 2,048 already takes the design and the model more than 8.7 NCO units apart
 on two-ray records at -17 dB. With
 blocks of 512 and 1,024 samples the AGC settles a 30 dB step in two
@@ -351,8 +352,8 @@ length.
 =======
 
 The runs behind this document were made with the commands below, on a shared
-8-core machine. With 4 parallel simulations a use-case target takes 5 to
-8 minutes including the build.
+8-core machine. With 3 parallel simulations each target took 5 to 7 minutes
+including the build.
 
 .. list-table:: Commands
    :header-rows: 1

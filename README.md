@@ -101,26 +101,14 @@ and `make synth` (synthesis and floorplan in the OpenROAD flow for ASAP7).
 
 ## Results
 
-Each figure names the make target that measured it. The use-case figures are
-from seed 1 on the reset loop gains of this release. The figures of use
-cases 1, 2 and 4 and of the corners were measured on the design before its
-per-channel state moved into RAM tables. That change added one APB wait state
-to START commands, and the accuracy testbench sets each start index from the
-sample count at the command, so a run on this design starts some trials a few
-samples later. Records of channels whose start did not move were
-bit-identical in a comparison of the two designs, and over 96 trials of use
-case 1 the RMS moved from 1.4739 to 1.4703 Hz with the model equal to the
-design in both. The use case 1 and 2 figures were measured with the DLL
-gains also written as plusargs, which moves every start. A plain `make uc1`
-and `make uc2` on the same design gave 1.388 Hz = 1.045 × CRB and
-0.01316 chip (two-ray 0.00006 chip).
+The use-case figures are from seed 1 on the reset loop gains of this release.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.377 Hz = 1.037 × CRB, 1.000 × model | `make uc1 ACC_PLUSARGS="+dll_kp=1024 +dll_ki=4096"` |
-| Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.424 Hz = 1.062 × CRB, 1.000 × model | `make uc1_open ACC_PLUSARGS="+dll_kp=1024 +dll_ki=4096"` |
-| Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01291 chip | `make uc2 ACC_PLUSARGS="+dll_kp=1024 +dll_ki=4096"` |
-| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00007 chip | `make uc2 ACC_PLUSARGS="+dll_kp=1024 +dll_ki=4096"` |
+| Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.381 Hz = 1.039 × CRB, 1.000 × model | `make uc1` |
+| Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.422 Hz = 1.060 × CRB, 1.000 × model | `make uc1_open` |
+| Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01311 chip | `make uc2` |
+| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00014 chip | `make uc2` |
 | Use case 3, acquired in one dwell at −20 dB, 1,024-chip window, carrier within ±2 kHz | ≥ 95 of 100 | 99 of 100 | `make uc3` |
 | Use case 3, false alarms in noise-only searches | ≤ 1 of 100 | 1 of 100 | `make uc3` |
 | Use case 3, position of peak 0 less the true code phase | within ½ chip | +0.0070 chip mean, 0.278 chip worst | `make uc3` |
@@ -130,9 +118,9 @@ and `make uc2` on the same design gave 1.388 Hz = 1.045 × CRB and
 | Use case 4, settling after 30 dB, L = 128, 256 | ≤ 500 µs | 340 and 357 µs | `make uc4` |
 | Use case 4, settling after 30 dB, L = 512, 1,024 | ≤ 500 µs | 523 and 723 µs (miss) | `make uc4` |
 | Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | +0.002, −0.010, −0.008, −0.006 dB, no lock lost | `make uc4` |
-| Corner, unwrap near half a turn per segment | no slip | 2.13 × CRB, no slip | `make corners` |
-| Corner, truncated periods with ±10 ppm code Doppler | ≤ 1/64 chip | 0.0925 chip at a period of 3 chips (miss), 0.0052 chip at the other periods | `make corners` |
-| Corner, ±10 ppm code Doppler over 900 segments | ≤ 1/64 chip | 0.0055 chip | `make corners` |
+| Corner, unwrap near half a turn per segment | no slip | 2.20 × CRB, no slip | `make corners` |
+| Corner, truncated periods with ±10 ppm code Doppler | ≤ 1/64 chip | 0.0921 chip at a period of 3 chips (miss), 0.0052 chip at the other periods | `make corners` |
+| Corner, ±10 ppm code Doppler over 900 segments | ≤ 1/64 chip | 0.0054 chip | `make corners` |
 | NCO SFDR, 22 frequency words | ≥ 90 dBc | 109.1 dBc worst | `make test-nco_sfdr` |
 | CORDIC angle, 493,272 vectors | ≤ 2 LSB of 16-bit turn | 0.82 LSB | `make test-freq_cordic` |
 | Jump latency, degree 2 and 25 | < 64 cycles | 30 and 53 cycles | `make test-jump` |
@@ -218,8 +206,8 @@ are listed in `dv/known_failures.txt`.
   must fix the magnitude exactly or a wider tolerance must be accepted. That
   choice is open (doc/results.rst section 1.1).
 - `make corners`: with a truncated period of 3 chips and −10 ppm code
-  Doppler the first track interval reads 0.0925 chip from the true code phase
-  (0.0285 chip in the second). The DLL lags by about 0.03 chip over the first
+  Doppler the first track interval reads 0.0921 chip from the true code phase
+  (0.0284 chip in the second). The DLL lags by about 0.03 chip over the first
   interval at the reset gains, and on so short a period the coherent residual
   of the record cannot remove it. Higher gains reduce it to 0.025 chip but
   break the two-ray agreement with the model of use case 2.
@@ -249,10 +237,11 @@ are listed in `dv/known_failures.txt`.
   write and lost until the next interval (design review 3.2). It reaches
   only an internal lock report that glj_ctrl does not use, so nothing
   changes at the ports.
-- The accuracy runs of use cases 1, 2 and 4 and of the corners have not
-  been repeated in full on this design (see Results). The start index of
-  each trial depends on the timing of the APB accesses before it, so any
-  change of that timing redraws the trials.
+- `make uc4` has not been repeated in full on this design, so its figures
+  under Results are those of the design before the per-channel state moved
+  into register-file tables. The start index of each trial depends on the
+  timing of the APB accesses before it, so any change of that timing redraws
+  the trials.
 - Synthesis: the default build has not been synthesized since the
   per-channel state moved into register-file tables, so its figures under
   Results are those of the previous design. `make synth-default` was started
