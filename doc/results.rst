@@ -336,17 +336,41 @@ such a lag on long codes but not on a truncated period of a few chips, whose
 correlation differs from the one DISC_GAIN assumes, and at a period of
 3 chips the model missed by 0.37 chip. At 1,024 and 4,096 the first interval
 of that channel (-10 ppm) still misses by 0.092 chip and the second by
-0.028 chip. Gains of 4,096 and 16,384 leave 0.025 chip, and a DLL_KP of
-2,048 already takes the design and the model more than 8.7 NCO units apart
-on two-ray records at -17 dB. With
-blocks of 512 and 1,024 samples the AGC settles a 30 dB step in two
-corrections and a finishing one. Each correction lands a block plus 256
+0.028 chip. Gains of 4,096 and 16,384 leave 0.025 chip
+(``make corners ACC_PLUSARGS="+dll_kp=4096 +dll_ki=16384"``). With blocks of
+512 and 1,024 samples the AGC settles a 30 dB step in two corrections and a
+finishing one. Each correction lands a block plus 256
 samples after the last, so at 1,024 samples only three fit in 500 µs. The
 level of a 1,024-sample block of filtered noise spreads by about 0.19 dB,
 so the finishing correction falls outside 0.25 dB about once in five, and the
 channels that need a fourth settle in 723 µs. Every channel of a run steps at
 the same point of its block, so a run measures a single step phase per block
 length.
+
+At DLL gains of 4,096 and 16,384, ``make uc2 ACC_PLUSARGS="+dll_kp=4096
++dll_ki=16384"`` finds two records whose frequency differs from the model's
+by more than T_N (8.7 NCO units at N = 150). They are listed below (seed 1,
+-17 dB, frequencies in 2^-40 cycle per sample). Every other record of that
+run agrees, and with DLL_KP at 2,048 and DLL_KI at its reset value the same
+run is clean, its two-ray records within 7.8 NCO units of the model. The
+cause has not been traced, and neither difference occurs at the reset gains.
+
+.. list-table:: Records beyond the frequency tolerance at DLL gains of 4,096 and 16,384
+   :header-rows: 1
+
+   * - Run, trial, channel, interval
+     - Expected (model)
+     - Seen (design)
+     - Difference
+   * - ``uc2_0``, single ray, trial 17, channel 17, interval 0, ``S_ref``
+       56,616
+     - 17,432,914.5
+     - 17,430,260
+     - 10.4 NCO units
+   * - ``uc2_tworay``, trial 20, channel 20, interval 1, ``S_ref`` 133,411
+     - 117,724,887.3
+     - 117,727,307
+     - 9.5 NCO units
 
 5. Runs
 =======
@@ -372,6 +396,9 @@ including the build.
      - The model against theory, from the logs above
    * - ``make accuracy``
      - All of the above in turn
+   * - ``make corners`` and ``make uc2`` with ``ACC_PLUSARGS="+dll_kp=4096
+       +dll_ki=16384"``, ``make uc2`` with ``ACC_PLUSARGS="+dll_kp=2048"``
+     - The DLL gain studies of section 4, each with its own ``ACC_ROOT``
 
 The variables ``ACC_JOBS`` (parallel simulations, 4), ``ACC_SEED`` (1) and
 ``ACC_PLUSARGS`` (plusargs for every run, none) can be set on the command

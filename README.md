@@ -209,8 +209,13 @@ are listed in `dv/known_failures.txt`.
   Doppler the first track interval reads 0.0921 chip from the true code phase
   (0.0284 chip in the second). The DLL lags by about 0.03 chip over the first
   interval at the reset gains, and on so short a period the coherent residual
-  of the record cannot remove it. Higher gains reduce it to 0.025 chip but
-  break the two-ray agreement with the model of use case 2.
+  of the record cannot remove it. Gains of 4,096 and 16,384 reduce it to
+  0.025 chip, but with them `make uc2` on seed 1 gives two track records
+  whose frequency differs from the model's by more than the tolerance
+  (10.4 and 9.5 NCO units against 8.7, trial 17 channel 17 interval 0 and
+  two-ray trial 20 channel 20 interval 1, doc/results.rst section 4). The
+  cause has not been traced. At the reset gains every `make uc2` record
+  agrees.
 - `make uc3` meets both targets on seed 1 with carrier offsets within
   ±2 kHz (99 acquisitions, one false alarm), but the design as specified
   acquires with a probability of about 0.95 there (`make uc3_long`, `make
