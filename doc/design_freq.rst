@@ -294,7 +294,7 @@ clocks after stage 1.
 The lock count and ``code_lock`` follow the interface specification (section
 7.6). The FLL lock flag is the magnitude of the last FLL error against
 FREQ_LOCK_THRESHOLD. In pull-in it is updated from every segment's error. In
-track it is updated when the finaliser emits an interval result, so on
+track only the finaliser writes it, when it emits an interval result, so on
 ``o_lock`` it reflects whichever interval has been finished by then. The
 record carries the flag of its own interval.
 
@@ -474,8 +474,9 @@ of section 2.3 for completeness.
      - ``last_gen`` (4), ``unit_wraps``, ``interval_seen``, ``lock_count``
        (8), ``freq_lock``, ``fll_hold``
      - 16
-     - Stage 2, with masked writes of ``freq_lock`` from the finaliser and
-       of ``fll_hold`` from the track note
+     - Stage 2 (``freq_lock`` only in pull-in and on a run start), with
+       masked writes of ``freq_lock`` from the finaliser and of ``fll_hold``
+       from the track note
      - Issued with the segment, used on stage 1
    * - FLL state (``glj_fll``)
      - C, R
@@ -511,6 +512,11 @@ A lock flag and a segment write of the same channel on one clock therefore
 end with the lock flag, as before. A segment write that clears ``fll_hold``
 drops a track note of the same row that is still waiting, because the note
 arrived first.
+
+A segment in track that does not start a run leaves ``freq_lock`` out of the
+mask of its row write, because it only passes on the flag that it read. A
+lock flag that the finaliser writes between that read and the row write is
+therefore kept, and the channel's next segment reads it.
 
 The read distances are listed below. A distance is counted from the write
 clock to the clock on which the read is issued, and the table returns a write
@@ -619,10 +625,24 @@ Two further testbenches drive the tables of section 5 on their own, so that
 every forwarding case is met many times. ``tb_freq_seg_state`` compares the
 segment state table with a flop array written in the old order (segment row,
 then lock flag, then track note) on four channels, with segment writes three
-clocks apart and lock flags and notes aimed at the channel being read.
+clocks apart and lock flags and notes aimed at the channel being read. A
+segment write changes the lock flag of a written row only when it is told to.
 ``tb_fll`` compares the correction reads of ``glj_fll`` with the filter step
 of the interface specification (section 7.4) applied five clocks after each
 request. Both reset in mid-run and fail unless each forwarding case was seen.
+
+``tb_freq_lock`` drives ``glj_freq_segment`` with segments of four channels
+(32 on the register file models), first in pull-in and then in track, and
+plays the finaliser's lock flag 0 to 3 clocks after the read of a segment of
+the same channel, also with a segment of another channel in between, then in
+random trials. Following section 7.6 of the interface specification, a report
+in pull-in must carry the flag of its own segment's error, and a report in
+track the flag of the last FLL error before its segment's read, from the last
+pull-in segment or the finaliser. A report whose segment was in the pipeline
+when a flag for its channel arrived is not checked, because the specification
+leaves that timing open. Every flag sent is the inverse of the channel's
+current flag, and the test fails unless such a flag was read back at each
+distance from a read of its own channel and of another channel.
 
 The tests are listed below, with their results for the seeds in
 ``dv/unit/freq/test.mk``.
@@ -677,3 +697,12 @@ The tests are listed below, with their results for the seeds in
        clocks
      - Pass, 3,748 reads on the clock of their row's write, 1,439
        one clock after it
+   * - freq_lock
+     - Lock flags from the finaliser 0 to 3 clocks after a segment's read,
+       directed and in 4,000 random trials on four channels
+     - Pass, 7,324 flags checked in track, changed flags read back at
+       distance 0 to 3: 123, 596, 593 and 736 after a read of their own
+       channel, 1,124, 567, 558 and 505 after another channel's
+   * - freq_lock_macros
+     - As freq_lock with 32 channels on the register file models
+     - Pass, 10,375 flags checked in track

@@ -277,10 +277,13 @@ flip-flop design.
        that segment's write two clocks after the read. The flag is lost
        until the next interval.
      - Minor
-     - None yet. The flag reaches only ``o_lock.freq_lock``, which glj_ctrl
-       does not use, and the flip-flop design behaved the same. Listed as a
-       known issue.
-     - None
+     - A segment in track leaves the lock flag out of its row write, because
+       it only passes on the flag it read, so in track the finaliser is the
+       flag's only writer. Pull-in segments and run starts still write it.
+     - ``freq_lock`` and ``freq_lock_macros`` (flags 0 to 3 clocks after a
+       read of the same channel and of another channel, read back by the
+       channel's next segment). ``freq_lock`` failed before the fix, with 557
+       of 7,324 checked flags wrong.
    * - 3.3
      - The pull-in limit is counted one segment apart in glj_ctrl (lost when
        the segment number reaches PULLIN_LIMIT) and in the reference model

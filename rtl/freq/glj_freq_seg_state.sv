@@ -19,6 +19,7 @@ module glj_freq_seg_state
     input  logic                [ CH_W-1:0] i_write_ch,
     input  glj_freq_seg_state_t             i_write_state,
     input  logic                            i_write_hold,
+    input  logic                            i_write_lock,
     input  logic                            i_freq_lock_valid,
     input  logic                [ CH_W-1:0] i_freq_lock_ch,
     input  logic                            i_freq_lock,
@@ -106,18 +107,21 @@ module glj_freq_seg_state
   end
 
   // FLL hold is only cleared by a segment, at a run start or on the first
-  // write since reset. Track notes set it.
+  // write since reset. Track notes set it. A segment in track writes no lock
+  // flag, because it only passes on the flag it read, and a flag that the
+  // finaliser writes between that read and the row write must stay.
   logic                             state_write;
   logic                [ADDR_W-1:0] state_write_addr;
   glj_freq_seg_state_t              state_write_data;
   glj_freq_seg_state_t              state_write_mask;
 
   always_comb begin
-    state_write               = i_write_en || lock_wait_r || lock_now || note_wait_r || note_now;
-    state_write_addr          = write_addr;
-    state_write_data          = i_write_state;
-    state_write_mask          = '1;
-    state_write_mask.fll_hold = hold_clear;
+    state_write                = i_write_en || lock_wait_r || lock_now || note_wait_r || note_now;
+    state_write_addr           = write_addr;
+    state_write_data           = i_write_state;
+    state_write_mask           = '1;
+    state_write_mask.fll_hold  = hold_clear;
+    state_write_mask.freq_lock = i_write_lock || !row_written_r[write_addr];
     if (!i_write_en) begin
       state_write_data = '0;
       state_write_mask = '0;
@@ -255,6 +259,27 @@ module glj_freq_seg_state
 
   c_lock_waits :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) lock_now && i_write_en);
+
+  // Lock flag written between a segment's read and its row write
+  logic              read_valid_r;
+  logic [ADDR_W-1:0] read_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= i_read_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_addr_r <= read_addr;
+  end
+
+  c_lock_before_row_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_valid_r && (lock_take_now || lock_take_wait) && (state_write_addr == read_addr_r) ##1
+      i_write_en && !i_write_lock);
 `endif
 
 endmodule

@@ -66,6 +66,7 @@ module glj_freq_segment
   logic                           state_write;
   glj_freq_seg_state_t            state_write_data;
   logic                           state_write_hold;
+  logic                           state_write_lock;
   logic                [CH_W-1:0] state_write_ch;
 
   glj_freq_seg_state #(
@@ -81,6 +82,7 @@ module glj_freq_segment
       .i_write_ch       (state_write_ch),
       .i_write_state    (state_write_data),
       .i_write_hold     (state_write_hold),
+      .i_write_lock     (state_write_lock),
       .i_freq_lock_valid(i_freq_lock_valid),
       .i_freq_lock_ch   (i_freq_lock_ch),
       .i_freq_lock      (i_freq_lock),
@@ -351,13 +353,15 @@ module glj_freq_segment
   assign flag_new = (s2_tag_r.loop_mode == LOOP_TRACK) ? s2_flag_old_r :
       ((FREQ_W'(step_mag) << PULLIN_ERR_SHIFT) < i_loop_cfg.freq_lock_threshold);
 
-  // Row write, the FLL hold field only on a run start
+  // Row write, the FLL hold field only on a run start and the lock flag
+  // only where this segment sets it
   always_comb begin
     state_write                = s2_valid_r;
     state_write_ch             = s2_tag_r.ch;
     state_write_data           = s2_state_r;
     state_write_data.freq_lock = flag_new;
     state_write_hold           = s2_run_first_r;
+    state_write_lock           = (s2_tag_r.loop_mode != LOOP_TRACK) || s2_run_first_r;
   end
 
   logic      lock_valid_r;

@@ -33,6 +33,7 @@ module tb_freq_seg_state;
   logic                [ CH_W-1:0] write_ch;
   glj_freq_seg_state_t             write_state;
   logic                            write_hold;
+  logic                            write_lock;
   logic                            lock_valid;
   logic                [ CH_W-1:0] lock_ch;
   logic                            lock_flag;
@@ -51,6 +52,7 @@ module tb_freq_seg_state;
       .i_write_ch       (write_ch),
       .i_write_state    (write_state),
       .i_write_hold     (write_hold),
+      .i_write_lock     (write_lock),
       .i_freq_lock_valid(lock_valid),
       .i_freq_lock_ch   (lock_ch),
       .i_freq_lock      (lock_flag),
@@ -63,7 +65,9 @@ module tb_freq_seg_state;
 
   // The rows as flops written on the clock edge, read combinationally on the
   // clock after the read request. Within one edge the segment write comes
-  // first, then the lock flag, then the track note.
+  // first, then the lock flag, then the track note. Once a row is written, a
+  // segment write keeps its lock flag and FLL hold unless it is told to write
+  // them.
   glj_freq_seg_state_t rows   [NUM_CHANNELS];
   bit                  written[NUM_CHANNELS];
 
@@ -80,6 +84,9 @@ module tb_freq_seg_state;
       row = write_state;
       if (!write_hold && written[write_ch]) begin
         row.fll_hold = rows[write_ch].fll_hold;
+      end
+      if (!write_lock && written[write_ch]) begin
+        row.freq_lock = rows[write_ch].freq_lock;
       end
       rows[write_ch]    = row;
       written[write_ch] = 1'b1;
@@ -171,6 +178,7 @@ module tb_freq_seg_state;
         fll_hold: 1'b0
     };
     write_hold <= ($urandom_range(0, 3) == 0);
+    write_lock <= ($urandom_range(0, 1) == 0);
 
     lock_valid <= 1'b0;
     if (rst_n && any_written() && (since_lock >= FLAG_SPACING) && ($urandom_range(0, 3) == 0)) begin

@@ -77,3 +77,15 @@ TESTS += freq_fll
 freq_fll_TOP := tb_fll
 freq_fll_FILES := $(FREQ_FILES) dv/unit/freq/tb_fll.sv
 freq_fll_SEED := 62
+
+# Finaliser lock flags 0 to 3 clocks after a segment's row read
+TESTS += freq_lock freq_lock_macros
+
+freq_lock_TOP := tb_freq_lock
+freq_lock_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq_lock.sv
+freq_lock_SEED := 63
+
+freq_lock_macros_TOP := tb_freq_lock
+freq_lock_macros_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq_lock.sv
+freq_lock_macros_FLAGS := -GNUM_CHANNELS=32 -DGLJ_MACROS -f rtl/macros/macros.f
+freq_lock_macros_SEED := 64
