@@ -687,7 +687,7 @@ The tests are listed below, with their results for the seeds in
      - Pass
    * - freq_seg_state
      - Segment state table against the flop array, 40,000 clocks
-     - Pass, 1,842, 196 and 491 reads of a lock flag on the read
+     - Pass, 1,786, 205 and 478 reads of a lock flag on the read
        clock, waiting and one clock old
    * - freq_seg_state_macros
      - As freq_seg_state with 32 channels on the register file models
