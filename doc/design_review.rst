@@ -95,7 +95,7 @@ The table below lists the faults of the first review.
        -17 dB to ruin 1 to 3% of 150-segment trials.
      - Serious
      - Unwrap against a second-order prediction, in RTL and model.
-     - ``freq_noise``; ``make uc1``; ``make corners`` (0.4997 turn per segment
+     - ``freq_noise``; ``make uc1``; ``make corners`` (0.4998 turn per segment
        without a slip)
    * - 1.9
      - Early and late at half a chip give 0.0167 chip RMS, above 1/64.
