@@ -30,6 +30,11 @@ ACQ_TESTS := acq_one acq_wrap acq_short acq_traffic acq_capture_stop acq_agc_ste
 
 $(foreach test,$(ACQ_TESTS),$(eval $(call top_test,$(test))))
 
+# Pull-in limit against the model, default build
+PULLIN_TESTS := pullin_limit pullin_limit_zero
+
+$(foreach test,$(PULLIN_TESTS),$(eval $(call top_test,$(test))))
+
 # Open-loop build without acquisition
 TESTS += top_one_channel_open top_all_channels_open
 top_one_channel_open_TOP := tb_top
