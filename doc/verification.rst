@@ -59,7 +59,7 @@ The testbench is built from the following parts.
      - Record and gain word comparison with the tolerances of section 3
    * - Top-level tests
      - ``dv/top/tb_top.sv``, ``glj_top_tests.svh``, ``glj_top_ctrl_tests.svh``,
-       ``glj_top_acq_tests.svh``
+       ``glj_top_acq_tests.svh``, ``glj_top_pullin_tests.svh``
      - Test cases selected by ``+test=NAME``
    * - Accuracy runs
      - ``dv/accuracy/tb_accuracy.sv``, ``glj_accuracy_tests.svh``,
@@ -145,7 +145,11 @@ the point is then settled in the specification.
    * - FLL lock flag of a track record
      - Taken from the interval's own residual F
    * - Pull-in limit
-     - Lost after segment j when j + 1 reaches ``PULLIN_LIMIT``
+     - Lost on the report of segment ``PULLIN_LIMIT``, counted from 0, unless
+       that report reaches ``LOCK_TRACK``, which makes it a track decision.
+       ``LOCK_CFG`` is taken at the start. ``top_pullin_limit`` changes it
+       only while no channel runs, because the specification does not say
+       when a running channel sees a new value.
    * - ``CH_SAMPLE_INDEX`` read in traffic
      - May miss the samples of the channel accepted in the last 8 clocks
        before the read completes
@@ -536,6 +540,27 @@ The tests below run in ``make test`` on seed 1. Every test uses
      - A noise-only channel with ``ACQ_RETRIES`` = 2 is retried and then
        lost with acquisition failed, and with ``AUTO_REACQUIRE`` set it
        re-enters acquire
+   * - ``top_pullin_limit``
+     - default
+     - Channels that cannot reach ``LOCK_TRACK`` in time (a strong pilot, a
+       pilot at -40 dBFS below the lock threshold, noise alone, a carrier of
+       15.5 kHz or about one turn per segment, a start 37 chips off the code
+       and a level toggled every two segments) under ``PULLIN_LIMIT`` = 1, 2, 9 and 3, several
+       at once, the last set restarted from lost. Each must end pull-in with
+       a lock-lost event at segment ``PULLIN_LIMIT`` and nothing after it,
+       show lost with the next generation and the last report's lock count
+       in ``CH_STATUS``, and raise the lock-lost cause and ``o_irq``. With
+       ``PULLIN_LIMIT`` = ``LOCK_TRACK`` = 4, a pilot from segment 1 tracks
+       on the report of segment 4 and one from segment 2 is lost there. With
+       ``AUTO_REACQUIRE`` set and ``PULLIN_LIMIT`` = 2, a channel is acquired
+       again after each loss, its handoff run is lost at segment 2 as well,
+       and a channel whose window is 0 stays lost.
+   * - ``top_pullin_limit_zero``
+     - default
+     - ``PULLIN_LIMIT`` = 0. A strong pilot, a weak pilot, noise alone and a
+       start off the code are each lost on the report of segment 0. With
+       ``LOCK_TRACK`` = 1 a strong pilot tracks on that report and a weak
+       one is lost there.
 
 5. Model self-test
 ==================
