@@ -555,6 +555,10 @@ The tests below run in ``make test`` on seed 1. Every test uses
        ``AUTO_REACQUIRE`` set and ``PULLIN_LIMIT`` = 2, a channel is acquired
        again after each loss, its handoff run is lost at segment 2 as well,
        and a channel whose window is 0 stays lost.
+   * - ``top_pullin_limit_open``
+     - ACQ_EN = 0, FLL_EN = 0
+     - As ``top_pullin_limit`` without the ``AUTO_REACQUIRE`` part. The NCO
+       of the 15.5 kHz carrier stays at zero.
    * - ``top_pullin_limit_zero``
      - default
      - ``PULLIN_LIMIT`` = 0. A strong pilot, a weak pilot, noise alone and a

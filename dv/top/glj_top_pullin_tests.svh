@@ -85,6 +85,9 @@ class glj_top_pullin_tests extends glj_top_acq_tests;
     glj_channel_config settings;
     settings = directed(ch, 9, 0, (kind == ALIAS_CARRIER) ? ALIAS_CARRIER_HZ : 0.0, 50.0);
     settings.level_dbfs = segment_level(kind, 0);
+
+    // The NCO stays at zero in the build without the FLL as well
+    if (kind == ALIAS_CARRIER) cfg[ch].nco_freq = 0;
     if (kind == NOISE_ONLY) begin
       settings.signal_enable = 0;
       settings.noise_enable = 1;
@@ -307,6 +310,9 @@ class glj_top_pullin_tests extends glj_top_acq_tests;
     int unsigned limit;
     int position;
     int lost_at;
+    int count_before;
+    int count_at;
+    int short_count;
     limit = LIMIT_LOCK_TRACK;
     mask  = (32'd1 << on_time) | (32'd1 << too_late) | (32'd1 << early);
     setup(LIMIT_INTERVAL, LIMIT_LOCK_TRACK, LIMIT_LOCK_MAX, limit);
@@ -327,31 +333,24 @@ class glj_top_pullin_tests extends glj_top_acq_tests;
     if (position < 0) return;
 
     // The stimulus must have built the two cases
-    if (model_count(
-            on_time, limit - 1
-        ) != int'(LIMIT_LOCK_TRACK) - 1 || model_count(
-            on_time, limit
-        ) != int'(LIMIT_LOCK_TRACK)) begin
+    count_before = model_count(on_time, limit - 1);
+    count_at = model_count(on_time, limit);
+    short_count = model_count(too_late, limit);
+    if (count_before != int'(LIMIT_LOCK_TRACK) - 1 || count_at != int'(LIMIT_LOCK_TRACK)) begin
       error($sformatf(
-            "pullin boundary: ch %0d model lock counts %0d, %0d at segments %0d, %0d",
+            "pullin boundary: ch %0d model lock counts %0d and %0d at segments %0d and %0d",
             on_time,
-            model_count(
-                on_time, limit - 1
-            ),
-            model_count(
-                on_time, limit
-            ),
+            count_before,
+            count_at,
             limit - 1,
             limit
             ));
     end
-    if (model_count(too_late, limit) != int'(LIMIT_LOCK_TRACK) - 1) begin
+    if (short_count != int'(LIMIT_LOCK_TRACK) - 1) begin
       error($sformatf(
             "pullin boundary: ch %0d model lock count %0d at segment %0d",
             too_late,
-            model_count(
-                too_late, limit
-            ),
+            short_count,
             limit
             ));
     end
@@ -516,7 +515,7 @@ class glj_top_pullin_tests extends glj_top_acq_tests;
     loss_phase(3, channels, kinds, "pullin limit 3 from lost");
 
     boundary_phase(14, 15, 16);
-    reacquire_phase(17, 18);
+    if (model.acq_en) reacquire_phase(17, 18);
 
     drain();
     check_dropped();

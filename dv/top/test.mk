@@ -35,6 +35,12 @@ PULLIN_TESTS := pullin_limit pullin_limit_zero
 
 $(foreach test,$(PULLIN_TESTS),$(eval $(call top_test,$(test))))
 
+TESTS += top_pullin_limit_open
+top_pullin_limit_open_TOP := tb_top
+top_pullin_limit_open_FILES := $(TOP_TB_FILES)
+top_pullin_limit_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
+top_pullin_limit_open_ARGS := +test=pullin_limit
+
 # Open-loop build without acquisition
 TESTS += top_one_channel_open top_all_channels_open
 top_one_channel_open_TOP := tb_top
