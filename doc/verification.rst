@@ -545,11 +545,12 @@ The tests below run in ``make test`` on seed 1. Every test uses
      - Channels that cannot reach ``LOCK_TRACK`` in time (a strong pilot, a
        pilot at -40 dBFS below the lock threshold, noise alone, a carrier of
        15.5 kHz or about one turn per segment, a start 37 chips off the code
-       and a level toggled every two segments) under ``PULLIN_LIMIT`` = 1, 2, 9 and 3, several
-       at once, the last set restarted from lost. Each must end pull-in with
-       a lock-lost event at segment ``PULLIN_LIMIT`` and nothing after it,
-       show lost with the next generation and the last report's lock count
-       in ``CH_STATUS``, and raise the lock-lost cause and ``o_irq``. With
+       and a level toggled every two segments) under ``PULLIN_LIMIT`` = 1, 2,
+       9 and 3, several at once, the last set restarted from lost. Each must
+       end pull-in with a lock-lost event at segment ``PULLIN_LIMIT`` and
+       nothing after it, show lost with the next generation and the last
+       report's lock count in ``CH_STATUS``, and raise the lock-lost cause
+       and ``o_irq``. With
        ``PULLIN_LIMIT`` = ``LOCK_TRACK`` = 4, a pilot from segment 1 tracks
        on the report of segment 4 and one from segment 2 is lost there. With
        ``AUTO_REACQUIRE`` set and ``PULLIN_LIMIT`` = 2, a channel is acquired
