@@ -294,5 +294,8 @@ flip-flop design.
      - The specification now names the segment whose number equals
        PULLIN_LIMIT, counted from 0, which is what glj_ctrl does, and the
        model follows it.
-     - None yet: no ``make test`` test reaches the limit (listed as a known
-       issue)
+     - ``top_pullin_limit`` (limits 1, 2, 9 and a restart from lost, the
+       boundary where the track count is reached on the last permitted
+       segment or one later, AUTO_REACQUIRE), ``top_pullin_limit_zero``,
+       ``top_pullin_limit_open``. With the model's old rule the test fails
+       at channel 0, segment 0.

@@ -304,8 +304,11 @@ once per interval from the regression. A channel in track whose lock count
 falls to zero enters lost: it stops, raises the lock-lost event and the
 interrupt. A channel in pull-in also enters lost, without a track decision,
 on the lock report of the segment whose number (counted from 0) equals
-PULLIN_LIMIT. With AUTO_REACQUIRE set, a channel
-that enters lost goes on to acquire (section 11.5).
+PULLIN_LIMIT. When that report also brings the lock count to LOCK_TRACK, the
+channel enters track. LOCK_CFG must be written while no channel is in
+pull-in or track, because the report at which a new value takes effect is
+not specified. With AUTO_REACQUIRE set, a channel that enters lost goes on
+to acquire (section 11.5).
 
 5.6 START_ACQ
 -------------

@@ -299,14 +299,6 @@ are listed in `dv/known_failures.txt`.
 - The record path is proven with source queues of one record for framing,
   order and channel order at the port, because the solver does not decide
   queues of two since the order queue was added.
-- The pull-in limit is not reached by any `make test` test. The model
-  counted it one segment earlier than glj_ctrl until the specification was
-  made exact, and no test yet checks the two against each other there.
-- A lock flag that the finaliser writes one clock after a segment of the
-  same channel has read its segment state is overwritten by that segment's
-  write and lost until the next interval (design review 3.2). It reaches
-  only an internal lock report that glj_ctrl does not use, so nothing
-  changes at the ports.
 - `make uc4` has not been repeated in full on this design, so its figures
   under Results are those of the design before the per-channel state moved
   into register-file tables. The start index of each trial depends on the
