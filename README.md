@@ -187,7 +187,7 @@ The use-case figures are from seed 1 on the reset loop gains of this release.
 | Corner, truncated periods with ±10 ppm code Doppler | ≤ 1/64 chip | 0.0921 chip at a period of 3 chips (miss), 0.0052 chip at the other periods | `make corners` |
 | Corner, ±10 ppm code Doppler over 900 segments | ≤ 1/64 chip | 0.0054 chip | `make corners` |
 | NCO SFDR, 22 frequency words | ≥ 90 dBc | 109.1 dBc worst | `make test-nco_sfdr` |
-| CORDIC angle, 493,272 vectors | ≤ 2 LSB of 16-bit turn | 0.82 LSB | `make test-freq_cordic` |
+| CORDIC angle and magnitudes, 997,319 vectors | bit-exact with the recurrence of the specification; angle ≤ 2 LSB of a 16-bit turn | bit-exact; angle within 0.825 LSB and magnitudes within 1.000 LSB of the true values | `make test-freq_cordic` |
 | Jump latency, degree 2 and 25 | < 64 cycles | 30 and 53 cycles | `make test-jump` |
 | Segment table write, 32 segments back to back | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Interval finalisation, 32 channels together | ≤ 76,800 clocks | 5,674 clocks | `make test-freq_noise` |
