@@ -33,13 +33,16 @@ help:
 	@echo "make xstart        Icarus run of glj_top from unknown state through reset"
 	@echo "make mutants       planted-fault runs of dv/mutants/mutants.tsv"
 	@echo "make mutants-eqy   eqy proofs of the mutants judged equivalent"
-	@echo "make ci            lint, test, coverage, elab, formal, xstart and mutants in that order"
+	@echo "make pnr           OpenROAD layout of each unit through detailed route, then its table"
+	@echo "make pnr-report-check  cases of the layout report reader"
+	@echo "make ci            lint, test, coverage, elab, pnr-report-check, formal, xstart and mutants"
 
 ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) coverage
 	$(MAKE) elab
+	$(MAKE) pnr-report-check
 	$(MAKE) formal
 	$(MAKE) xstart
 	$(MAKE) mutants

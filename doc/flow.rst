@@ -39,6 +39,12 @@ The targets and their pass criteria are listed in the following table.
      - Yosys with ``read_slang``
      - No latch, logic loop, multiply driven net, undriven net, initial
        value or oversized writable array is found in ``glj_top``
+   * - ``make pnr-report-check``
+     - Python
+     - The layout report reader accepts a good report and fails on each
+       broken case of dv/tests/cases/pnr_report (a missing file, section or
+       key, a line it cannot parse, a report cut short, estimated parasitics,
+       a DRC count that the report and the log give differently)
    * - ``make formal``
      - SymbiYosys (smtbmc, abc pdr)
      - Every proof of doc/formal.rst is decided and holds, and the Verilator
@@ -64,8 +70,8 @@ The targets and their pass criteria are listed in the following table.
        ``make pnr-report`` reads every report
    * - ``make ci``
      - All of the above but ``mutants-eqy``, synthesis and layout
-     - ``lint``, ``test``, ``coverage``, ``elab``, ``formal``, ``xstart`` and
-       ``mutants`` pass, run in that order
+     - ``lint``, ``test``, ``coverage``, ``elab``, ``pnr-report-check``,
+       ``formal``, ``xstart`` and ``mutants`` pass, run in that order
 
 Continuous integration runs ``bash .ci/run``, which installs what is missing
 and then runs the targets of ``make ci``. Its last line is the test count.

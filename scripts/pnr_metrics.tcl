@@ -69,9 +69,8 @@ proc corner_slack { corner min_max } {
   return [sta::time_sta_ui [[lindex $path_ends 0] slack]]
 }
 
-proc corner_tns { corner min_max } {
-  set tns [sta::total_negative_slack_corner_cmd [sta::find_corner $corner] $min_max]
-  return [sta::time_sta_ui $tns]
+proc corner_tns { corner } {
+  return [sta::total_negative_slack -corner $corner -max]
 }
 
 set channel [open $::env(GLJ_REPORT) w]
@@ -91,7 +90,7 @@ puts $channel [format "count %d" $macros]
 puts $channel ""
 puts $channel "\[setup WC\]"
 puts $channel [format "wns_ps %.1f" [corner_slack WC max]]
-puts $channel [format "tns_ps %.1f" [corner_tns WC max]]
+puts $channel [format "tns_ps %.1f" [corner_tns WC]]
 puts $channel ""
 puts $channel "\[hold BC\]"
 puts $channel [format "whs_ps %.1f" [corner_slack BC min]]

@@ -117,13 +117,12 @@ def route_violations(unit_dir):
     if count is None:
         raise ReportError(f"{logs[0]}: no 'Number of violations' line")
     reports = glob.glob(os.path.join(unit_dir, "reports", "asap7", "*", "base", "5_route_drc.rpt"))
-    if count > 0:
-        if len(reports) != 1:
-            raise ReportError(f"{unit_dir}: {count} violations but no 5_route_drc.rpt")
-        with open(reports[0], encoding="utf-8", errors="replace") as handle:
-            listed = sum(1 for line in handle if line.startswith("violation type:"))
-        if listed != count:
-            raise ReportError(f"{reports[0]}: lists {listed} violations, log says {count}")
+    if len(reports) != 1:
+        raise ReportError(f"{unit_dir}: expected one 5_route_drc.rpt, found {len(reports)}")
+    with open(reports[0], encoding="utf-8", errors="replace") as handle:
+        listed = sum(1 for line in handle if line.startswith("violation type:"))
+    if listed != count:
+        raise ReportError(f"{reports[0]}: lists {listed} violations, log says {count}")
     return count
 
 

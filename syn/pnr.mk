@@ -77,3 +77,8 @@ pnr:
 
 pnr-report:
 	@python3 scripts/pnr_report.py $(PNR_ROOT) $(PNR_UNITS)
+
+# The reader's own cases: a good report and each kind of broken one
+.PHONY: pnr-report-check
+pnr-report-check:
+	@python3 dv/tests/pnr_report_check.py
