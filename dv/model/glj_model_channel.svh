@@ -37,6 +37,10 @@ class glj_model_channel;
   bit trace;
   seg_trace_t trace_log[$];
 
+  // Exact angle and magnitudes rounded to nearest instead of the CORDIC, for
+  // the self-test of the loops on clean input
+  bit exact_angles;
+
   // ==========================================================================
   // Acquisition state
   // ==========================================================================
@@ -139,6 +143,7 @@ class glj_model_channel;
   function new(int channel, bit fll_enable);
     ch = channel;
     fll_en = fll_enable;
+    exact_angles = 0;
     code = new();
     agc = new(channel);
     arm_window = 96;
@@ -714,6 +719,9 @@ class glj_model_channel;
   // ==========================================================================
 
   function void segment_end(longint sample_rel, real tau_last);
+    cordic_t early;
+    cordic_t prompt;
+    cordic_t late;
     real mag_early;
     real mag_prompt;
     real mag_late;
@@ -733,10 +741,20 @@ class glj_model_channel;
 
     seg = longint'(segment);
     last_index = start_index + 32'(sample_rel);
-    mag_early = clamp(c_abs(acc_early) / MAG_UNIT, 0.0, MAG_MAX);
-    mag_prompt = clamp(c_abs(acc_prompt) / MAG_UNIT, 0.0, MAG_MAX);
-    mag_late = clamp(c_abs(acc_late) / MAG_UNIT, 0.0, MAG_MAX);
-    angle = c_turns(acc_prompt);
+    if (exact_angles) begin
+      mag_early = $floor(clamp(c_abs(acc_early) / MAG_UNIT, 0.0, MAG_MAX) + 0.5);
+      mag_prompt = $floor(clamp(c_abs(acc_prompt) / MAG_UNIT, 0.0, MAG_MAX) + 0.5);
+      mag_late = $floor(clamp(c_abs(acc_late) / MAG_UNIT, 0.0, MAG_MAX) + 0.5);
+      angle = c_turns(acc_prompt);
+    end else begin
+      early = c_cordic(acc_early);
+      prompt = c_cordic(acc_prompt);
+      late = c_cordic(acc_late);
+      mag_early = real'(early.magnitude);
+      mag_prompt = real'(prompt.magnitude);
+      mag_late = real'(late.magnitude);
+      angle = cordic_turns(prompt.angle);
+    end
 
     // Phase unwrap against the prediction
     pred = unwrap_a + unwrap_w;
@@ -749,7 +767,7 @@ class glj_model_channel;
     unwrap_w = unwrap_w + residual / 8.0;
 
     // Lock count
-    good = $floor(mag_prompt + 0.5) >= real'(loop.lock_threshold);
+    good = mag_prompt >= real'(loop.lock_threshold);
     if (abs_real(mag_prompt - real'(loop.lock_threshold)) < mag_tolerance(mag_prompt)) begin
       note_close_call($sformatf("segment %0d prompt %f at threshold", seg, mag_prompt));
     end
@@ -762,12 +780,8 @@ class glj_model_channel;
     // DLL
     // Discriminator from the 16-bit magnitudes, DLL in its fixed point
     begin
-      real early_lsb;
-      real late_lsb;
       real disc_lsb;
-      early_lsb = $floor(mag_early + 0.5);
-      late_lsb = $floor(mag_late + 0.5);
-      disc = (late_lsb + early_lsb > 0.0) ? (late_lsb - early_lsb) / (late_lsb + early_lsb) : 0.0;
+      disc = (mag_late + mag_early > 0.0) ? (mag_late - mag_early) / (mag_late + mag_early) : 0.0;
       disc_lsb = (disc < 0.0) ? -$floor(-disc * 32768.0 + 0.5) : $floor(disc * 32768.0 + 0.5);
       disc_lsb = clamp(disc_lsb, -32768.0, 32767.0);
       dll_integrator = clamp(dll_integrator + real'(loop.dll_ki) * disc_lsb / 17592186044416.0,
@@ -903,7 +917,7 @@ class glj_model_channel;
       sum_coherent += seg_coherent[j];
       sum_power += seg_power[j];
       mean_time += seg_time[j] / real'(n);
-      sum_mag += $floor(seg_prompt[j] + 0.5);
+      sum_mag += seg_prompt[j];
     end
 
     // Regression slope and residual frequency

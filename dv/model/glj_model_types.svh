@@ -150,7 +150,8 @@ localparam int unsigned FRAC_UNIT = 16384;
 // Comparison tolerances
 // ============================================================================
 
-// CORDIC angle (2 LSB of a 16-bit turn) plus NCO and interpolator rounding
+// Segment phase. The sums of the design differ by up to 1e-5 turn, which
+// moves the 16-bit CORDIC angle by at most 2 LSB (3.05e-5 turn).
 localparam real ANGLE_TOLERANCE = 4.0e-5;
 localparam real MAG_FLOOR = 2.0;
 localparam real MAG_RELATIVE = 1.0 / 1024.0;

@@ -12,6 +12,10 @@ module tb_model;
   localparam int PULSE_SPAN = 8;
   localparam real PI = 3.141592653589793;
 
+  // Largest distance of the 16-bit angle and magnitude from the exact ones
+  localparam real CORDIC_ANGLE_LIMIT = 0.85;
+  localparam real CORDIC_MAGNITUDE_LIMIT = 0.8;
+
   // ==========================================================================
   // Clean pilot source
   // ==========================================================================
@@ -276,6 +280,91 @@ module tb_model;
   endtask
 
   // ==========================================================================
+  // CORDIC of section 7.1
+  // ==========================================================================
+
+  function automatic void check_vector(longint re, longint im, int unsigned magnitude,
+                                       int unsigned angle);
+    cordic_t result;
+    result = cordic_vector(re, im);
+    check(result.magnitude == magnitude && result.angle == angle, $sformatf(
+          "cordic: (%0d, %0d) gives %0d at %0d, expected %0d at %0d",
+          re,
+          im,
+          result.magnitude,
+          result.angle,
+          magnitude,
+          angle
+          ));
+  endfunction
+
+  task automatic test_cordic();
+    localparam longint UNIT = 2048;
+    localparam longint TOP = (64'sd1 <<< 27) - 1;
+    localparam longint BOTTOM = -(64'sd1 <<< 27);
+    localparam int DRAWS = 20000;
+    cordic_t result;
+    real exact;
+    real error;
+    real worst_angle;
+    real worst_magnitude;
+    longint re;
+    longint im;
+
+    // Table and zero sum
+    for (int i = 0; i < CORDIC_STEPS; i++) begin
+      exact = $floor(16777216.0 * $atan($pow(2.0, -real'(i))) / TWO_PI + 0.5);
+      check(real'(CORDIC_ATAN[i]) == exact, $sformatf(
+            "cordic: A_%0d is %0d, atan gives %0.0f", i, CORDIC_ATAN[i], exact));
+    end
+    check_vector(0, 0, 0, CORDIC_ZERO_ANGLE);
+
+    // Axes, diagonal and the half-plane fold
+    check_vector(1000 * UNIT, 0, 1000, 0);
+    check_vector(0, 1000 * UNIT, 1000, 16384);
+    check_vector(-1000 * UNIT, 0, 1000, 32768);
+    check_vector(0, -1000 * UNIT, 1000, 49152);
+    check_vector(1000 * UNIT, 1000 * UNIT, 1414, 8192);
+    check_vector(-1000 * UNIT, -1000 * UNIT, 1414, 40960);
+
+    // Saturation at 65535
+    check_vector(TOP, 0, 65535, 0);
+    check_vector(BOTTOM, 0, 65535, 32768);
+    check_vector(TOP, TOP, 65535, 8192);
+    check_vector(65535 * UNIT, 0, 65535, 0);
+
+    // Rounding of the sum to the nearest integer
+    check(sum_integer(2.5) == 3 && sum_integer(-2.5) == -2 && sum_integer(-2.6) == -3,
+          "cordic: rounding of the sums");
+
+    // Random sums against the exact angle and magnitude
+    worst_angle = 0.0;
+    worst_magnitude = 0.0;
+    for (int k = 0; k < DRAWS; k++) begin
+      re = longint'($urandom_range(0, 32'h0FFF_FFFF)) + BOTTOM;
+      im = longint'($urandom_range(0, 32'h0FFF_FFFF)) + BOTTOM;
+      if (k % 2 == 1) begin
+        re = re / 1024;
+        im = im / 1024;
+      end
+      result = cordic_vector(re, im);
+      error  = wrap_turn(cordic_turns(result.angle) - $atan2(real'(im), real'(re)) / TWO_PI);
+      if (abs_real(error) > worst_angle) worst_angle = abs_real(error);
+      exact = $sqrt(real'(re) * real'(re) + real'(im) * real'(im)) / real'(UNIT);
+      if (exact < 65535.0) begin
+        error = real'(result.magnitude) - exact;
+        if (abs_real(error) > worst_magnitude) worst_magnitude = abs_real(error);
+      end
+    end
+    $display("model self-test: cordic worst angle %0.3f LSB, magnitude %0.3f LSB",
+             worst_angle * 65536.0, worst_magnitude);
+    check(worst_angle * 65536.0 < CORDIC_ANGLE_LIMIT, $sformatf(
+          "cordic: angle %0.3f LSB from the exact one", worst_angle * 65536.0));
+    check(worst_magnitude < CORDIC_MAGNITUDE_LIMIT, $sformatf(
+          "cordic: magnitude %0.3f LSB from the exact one", worst_magnitude));
+  endtask
+
+  // ==========================================================================
   // Early and late balance at zero delay
   // ==========================================================================
 
@@ -312,9 +401,12 @@ module tb_model;
   // Frequency and code phase
   // ==========================================================================
 
-  task automatic test_frequency(
-      bit fll_en, real offset_hz, int nco, real delay_chips, real phase_error, int unsigned period,
-      int unsigned dll_kp, int segments, int skip, real freq_limit, real phase_limit, string label);
+  // The limits hold for exact angles. The 16-bit angles of the CORDIC add
+  // their distance from the exact angle to every phase of the regression.
+  task automatic test_frequency(bit exact, bit fll_en, real offset_hz, int nco, real delay_chips,
+                                real phase_error, int unsigned period, int unsigned dll_kp,
+                                int segments, int skip, real freq_limit, real phase_limit,
+                                string label);
     glj_model m;
     pilot_source src;
     glj_exp_record rec;
@@ -323,7 +415,14 @@ module tb_model;
     int records;
     real worst_freq;
     real worst_phase;
+    real limit;
     m = new(32, 1, fll_en);
+    m.chan[3].exact_angles = exact;
+    limit = freq_limit;
+    if (!exact) begin
+      label = {label, ", CORDIC"};
+      limit += CORDIC_ANGLE_LIMIT / 65536.0 * NCO_PER_TURN_PER_SEGMENT * weight_sum(4);
+    end
     write(m, REG_INTERVAL_N, 4);
     write(m, REG_LOCK_CFG, 32'h0400_0440);
     write(m, REG_DLL_KP, dll_kp);
@@ -363,7 +462,7 @@ module tb_model;
     $display("model self-test: %s: %0d records, worst frequency %f Hz, code phase %e chip", label,
              records, worst_freq / TWO_POW_32 / REC_FREQ_SCALE * SAMPLE_RATE, worst_phase);
     check(records >= skip + 4, $sformatf("%s: %0d track records", label, records));
-    check(worst_freq <= freq_limit * REC_FREQ_SCALE, $sformatf(
+    check(worst_freq <= limit * REC_FREQ_SCALE, $sformatf(
           "%s: frequency error %f NCO units", label, worst_freq / REC_FREQ_SCALE));
     check(worst_phase <= phase_limit, $sformatf("%s: code phase error %e chip", label, worst_phase
           ));
@@ -596,12 +695,20 @@ module tb_model;
     failures = 0;
     test_code();
     test_registers();
+    test_cordic();
     test_balance();
-    test_frequency(1, 1500.0, 0, 0.0, 0.0, 256, 256, 60, 6, 4.0, 5.0e-4, "frequency loop");
-    test_frequency(0, -700.0, -400000, 0.0, 0.0, 256, 256, 40, 0, 4.0, 5.0e-4, "open loop");
-    test_frequency(1, 4500.0, 0, 11.0, 0.0, 256, 256, 80, 8, 4.0, 5.0e-4, "integer delay");
-    test_frequency(1, 300.0, 0, 11.37, 0.0, 1023, 256, 40, 2, 40.0, 1.5e-3, "fractional delay");
-    test_frequency(1, 300.0, 0, 11.37, 0.3, 1023, 8192, 200, 40, 60.0, 1.5e-3, "delay pull-in");
+    for (int exact = 1; exact >= 0; exact--) begin
+      test_frequency(exact == 1, 1, 1500.0, 0, 0.0, 0.0, 256, 256, 60, 6, 4.0, 5.0e-4,
+                     "frequency loop");
+      test_frequency(exact == 1, 0, -700.0, -400000, 0.0, 0.0, 256, 256, 40, 0, 4.0, 5.0e-4,
+                     "open loop");
+      test_frequency(exact == 1, 1, 4500.0, 0, 11.0, 0.0, 256, 256, 80, 8, 4.0, 5.0e-4,
+                     "integer delay");
+      test_frequency(exact == 1, 1, 300.0, 0, 11.37, 0.0, 1023, 256, 40, 2, 40.0, 1.5e-3,
+                     "fractional delay");
+      test_frequency(exact == 1, 1, 300.0, 0, 11.37, 0.3, 1023, 8192, 200, 40, 60.0, 1.5e-3,
+                     "delay pull-in");
+    end
     test_events();
     test_agc();
     test_acq();
