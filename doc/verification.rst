@@ -100,7 +100,8 @@ the lock count, and from the start sample on the last 16 input samples. A chip
 is evaluated on the sample ``floor(t_c) + 6`` with the half-band upsampler and
 the cubic interpolation of the specification, derotated with the NCO phase of
 that sample and correlated with its code chip. At the end of a segment the
-model takes the exact angle and magnitudes (``atan2`` and ``hypot``), runs the
+model rounds its three sums to integers and forms the angle and magnitudes
+with the CORDIC recurrence of section 7.1 of the specification, then runs the
 unwrap tracker, the lock count, the DLL and, in pull-in, the FLL. Updates are
 kept in tables by the unit that they take effect from. In track the model
 forms the regression slope, the coherent residual, the record frequency and
@@ -274,31 +275,44 @@ predicted record must have been seen.
 -------------
 
 The model follows every rounding that the specification fixes. These are the
-discriminator and the DLL of its section 7.3, the FLL updates, the track
-error and the record frequency of sections 7.4 and 7.5, the mean prompt
-magnitude, and the floors of the AGC loop in section 8.1. A record of the
-design can then differ from the model's only through the accuracy that the
-specification grants to the angle and the magnitudes (section 7.1) and to the
-NCO.
+CORDIC angle and magnitudes of its section 7.1, the discriminator and the DLL
+of section 7.3, the FLL updates, the track error and the record frequency of
+sections 7.4 and 7.5, the mean prompt magnitude, and the floors of the AGC
+loop in section 8.1. The angle and the magnitudes are exact functions of the
+correlation sums, so a record of the design can differ from the model's only
+through the sums themselves. The specification fixes neither the rounding of
+the interpolator and the derotation nor the NCO beyond its SFDR, and the
+model rounds its double-precision sums to the nearest integer.
 
-Each segment phase of the design lies within 4.0e-5 turn of the model's,
-which is the CORDIC's 2 LSB of a 16-bit turn (3.05e-5 turn) plus 1e-5 turn
-for the NCO at 90 dBc SFDR and the interpolator rounding. The slope is a sum
-of the phases with weights w_j = 12 (j - (N-1)/2) / (N (N^2 - 1)), so the
-residual F differs by at most
+The angle of a segment sum of the design lies within 1e-5 turn of the
+model's, which covers the NCO at 90 dBc SFDR and the interpolator rounding.
+The model's rounding of a sum to integers adds at most 5.5e-7 turn at a
+prompt magnitude of 100 LSB. Below a few tens of LSB this rounding and the
+absolute rounding of the design's chips are no longer small against 1e-5
+turn, and the bound is not guaranteed there.
+
+Before its final rounding, the angle of the recurrence lies within 0.34 LSB
+of a 16-bit turn (5.1e-6 turn) of the exact angle of its input, which is the
+remainder of its last step and of the rounded constants. The model
+self-test finds at most 0.83 LSB after the rounding. The recurrence angles
+of the two sums therefore differ by at most 2.0e-5 turn (1.33 LSB) before
+the rounding, and the rounded angles by at most 2 LSB (3.05e-5 turn). Each
+segment phase of the design is compared within 4.0e-5 turn of the model's.
+The slope is a sum of the phases with weights
+w_j = 12 (j - (N-1)/2) / (N (N^2 - 1)), so the residual F differs by at most
 
    T_N = 4.0e-5 · 2^23 · sum_j \|w_j\| + 2   NCO units,
 
 where the 2 units cover the rounding of F and of the regression sums.
 
 The FLL correction C in force also differs, because every pull-in error
-carries the angle accuracy and a floor can then fall the other way. F
+carries the angle difference and a floor can then fall the other way. F
 measures that difference exactly, so the record frequency f_base + C + F does
 not carry it. The frequency lock flag does, because it compares F alone with
 ``FREQ_LOCK_THRESHOLD``. The model therefore runs the FLL of section 7.4 of
 the specification a second time on the differences, with these terms:
 
-* Each pull-in error differs by at most twice the phase accuracy,
+* Each pull-in error differs by at most twice the phase tolerance,
   8.0e-5 turn or 671 NCO units.
 * Each track error differs by the difference of the correction in force,
   with its sign, plus at most T_N + 1 (the 1 for the rounding of F).
@@ -311,20 +325,28 @@ k. With the reset gains, a pull-in of 32 segments and N = 32, B_k is
 1,908 NCO units over the first two intervals and stays below 1,010 from the
 third on. With FLL_EN = 0 it is zero.
 
-T_N leaves out the 1 LSB by which the magnitudes may differ from the exact
-ones rounded to nearest (section 7.1 of the specification), because that
-allowance cannot be bounded usefully. One LSB on \|E_j\| or \|L_j\| moves
-D_j by up to 2 / (\|E_j\| + \|L_j\|), and the DLL then moves the chip times
-of every later segment by DLL_KP · 2^-13 sample per unit of D, and further
-through its integrator. At -17 dB and the AGC setpoint, where
-\|E_j\| + \|L_j\| is about 280, a single such segment moves the chip times
-by 8.9e-4 sample with the reset gains. The RRC-shaped noise then moves every
-later segment phase by about 3.9e-5 turn RMS, which is the whole phase term
-of T_N. The comparison therefore assumes that the design's 16-bit magnitudes
-are the exact ones rounded to nearest. A segment that the design rounds the
-other way can move the following records beyond T_N, most of all after a
-level step down, where the magnitudes fall to a few LSB until the AGC has
-corrected the gain.
+Between two nearby sums, the magnitude of the recurrence before its
+rounding changes as \|S\| / 2^11 does to within 1e-5 of its value. The
+design's 16-bit magnitude M therefore equals the model's unless the
+difference of the sums carries the unrounded value across a rounding point,
+and it then differs by exactly 1 LSB. The angle accuracy above is a relative
+difference of 6.3e-5, so M can differ only when it lies within 7.3e-5 · M of
+a rounding point, which holds for a fraction of about 1.5e-4 · M of the
+values. At -17 dB and the AGC setpoint, where \|E_j\| and \|L_j\| are about
+140, that is 2 % of the early and of the late magnitudes. One LSB on
+\|E_j\| or \|L_j\| moves D_j by up to 1 / (\|E_j\| + \|L_j\|), which moves
+the chip times of the later segments by about 4.5e-4 sample with the reset
+gains, and the RRC-shaped noise then moves their phases by about 2e-5 turn
+RMS. After a level step down the magnitudes fall to a few LSB until the AGC
+has corrected the gain, and one LSB then moves D_j by 0.1 or more.
+
+T_N and the lock decisions leave such a crossing out, and no tolerance is
+widened for it. A record beyond T_N fails its run. The failure is traced
+through the sums and magnitudes of the segments before it, and it is listed
+as a known failure with its case only when a magnitude or angle of the model
+is shown to lie within the sum accuracy of a rounding point. A prompt
+magnitude close to ``LOCK_THRESHOLD`` is reported by the model after the
+test, as in section 3.1.
 
 3.3 Gain words
 --------------
@@ -541,6 +563,9 @@ The tests below run in ``make test`` on seed 1. Every test uses
 ==================
 
 ``tb_model`` checks the model on clean input from its own pilot source. The
+loop cases run once with the exact angle and the magnitudes rounded to
+nearest, against limits set for exact angles, and once with the CORDIC,
+whose limits add 0.85 LSB of angle to every phase of the regression. The
 results of the last run are listed below. The code phase errors include the
 16-bit quantisation of the input, and the fractional delays include the
 interpolator's own bias.
@@ -552,6 +577,10 @@ interpolator's own bias.
      - Result
    * - Jump against stepping, degrees 2, 9 and 25
      - Equal
+   * - CORDIC: arctangent table, zero sum, axes, diagonals and saturation
+     - Equal to the values of the specification
+   * - CORDIC against the exact angle and magnitude, 20,000 random sums
+     - 0.81 LSB of angle, 0.72 LSB of magnitude
    * - Early and late at zero delay, triangular chips, DLL held
      - D = 0 to double precision
    * - Frequency loop, 1.5 kHz, period 256
@@ -561,9 +590,11 @@ interpolator's own bias.
    * - 4.5 kHz and 11 chips of delay
      - 0.003 Hz, 2.6e-4 chip
    * - 11.37 chips of delay, period 1023
-     - 0.05 Hz, 1.2e-3 chip
+     - 0.06 Hz, 1.2e-3 chip
    * - DLL pull-in from 0.3 chip
      - 0.07 Hz, 1.2e-3 chip
+   * - The five loop cases above with the CORDIC angles and magnitudes
+     - 0.058 to 0.103 Hz, code phase as above
    * - AGC from -22 dB and after a +30 dB step
      - Level within 1/64 dB of the setpoint once settled
 
