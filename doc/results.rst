@@ -97,13 +97,15 @@ belongs to the top-level tests.
 --------------------------------
 
 The ``uc4`` runs were clean with the earlier DLL gains of 256 and 200. With
-the reset gains of this release and a model whose FLL ran in floating point,
-the runs with blocks of 128 and 1,024 samples showed a frequency lock flag
-that differed (block length 1,024, channel 13, interval 1) and two track
-records whose frequency differed by more than T_N. The model now follows the
-fixed point of section 7.4 of the specification, and the lock flag agrees.
-The two frequencies still differ, and they are listed below (seed 1,
-N = 32, T_N = 33.5 NCO units, frequencies in 2^-40 cycle per sample).
+the reset gains of this release, the runs with blocks of 128 and 1,024
+samples each show one track record whose frequency differs from the model's
+by more than T_N. A frequency lock flag that also differed (block length
+1,024, channel 13, interval 1) agrees since the model took the fixed point
+of section 7.4 of the specification. The
+model now also forms the angle and the magnitudes with the CORDIC recurrence
+of section 7.1, which the specification defines bit for bit. The two records
+still differ, and they are listed below (seed 1, N = 32, T_N = 33.5 NCO
+units, frequencies in 2^-40 cycle per sample).
 
 .. list-table:: Use case 4 records beyond the frequency tolerance
    :header-rows: 1
@@ -113,27 +115,53 @@ N = 32, T_N = 33.5 NCO units, frequencies in 2^-40 cycle per sample).
      - Seen (design)
      - Difference
    * - Block length 128, channel 14, interval 6, ``S_ref`` 124,648
-     - -268,384,137.8
+     - -268,384,520.3
      - -268,374,270
-     - 38.5 NCO units
+     - 40.0 NCO units
    * - Block length 1,024, channel 21, interval 5, ``S_ref`` 109,304
-     - -29,244,230.7
+     - -29,245,011.3
      - -29,234,982
-     - 36.1 NCO units
+     - 39.2 NCO units
 
-Both intervals follow the step down by 30 dB at index 101,000, and each
-holds segments with small early and late magnitudes. Interval 5 of
-channel 21 starts 112 samples after the step, and its segments 196 and 197
-measure \|E\| + \|L\| of 10.2 and 4.5, where 1 LSB moves D by up to 0.2
-and 0.44. Interval 6 of channel 14 holds segment 243 (last index 125,932)
-with \|E\| + \|L\| of 63.6, where 1 LSB moves D by up to 0.03. The DLL
-turns such a change into chip times that differ by up to 0.055 and
-0.004 sample. The differences are therefore of the kind that the magnitude
-accuracy of 1 LSB in section 7.1 of the specification permits and that T_N
-does not cover (verification plan, section 3.2). Neither the specification
-nor the model shows a fault of the design. The other 894 records of the four
-runs agree, with the worst frequency difference at 15.0 and 18.0 NCO units
-for blocks of 256 and 512 samples.
+The other 894 records of the four runs agree, with the worst frequency
+difference at 14.1 and 18.0 NCO units for blocks of 256 and 512 samples. The
+settling and steady-error figures are those of section 1 to the stated
+precision, measured on this design.
+
+Both records were traced by logging the design's segment sums at the input
+of ``glj_freq`` next to the model's sums and passing both through the
+recurrence. Neither shows a fault in the angle or magnitude arithmetic of
+the design. In each case the sums differ by more than section 3.2 of the
+verification plan assumes.
+
+* Channel 14 (blocks of 128). In segment 243 (last index 125,932, long
+  after the step down at 101,000) the noise leaves the early and late
+  magnitudes at 38 and about 25.5. The model's late sum gives 25.5048
+  before the rounding and the design's 25.4990, so the model rounds to 26
+  and the design to 25, although the two sums are only 16 units apart. With
+  the reset gains this moves the chip times from segment 245 on by about
+  2.4e-3 sample, and the prompt angles of segments 246 to 258 then differ
+  by up to 22 LSB, against at most 4 LSB in the segments before. Earlier
+  crossings in segments 145, 199, 214 and 236 had already left the sums
+  1e-4 to 5e-4 apart.
+* Channel 21 (blocks of 1,024). No early or late magnitude of the run
+  rounds differently. The interval starts with segments 196 and 197, which end 884
+  and 1,396 samples after the step down by 30 dB, and whose prompt
+  magnitudes are 5.2 and 2.2 LSB. Their prompt sums differ by 22 and 27
+  units from the model's, which moves their angles by 9 and 49 LSB beyond
+  the offset of 11 LSB that the other segments share. That offset built
+  up over earlier intervals, while the FLL corrections of design and model
+  differed, and it is constant over this interval, so it leaves the slope
+  unchanged. With the regression weights of
+  the first two segments the 9 and 49 LSB alone account for 40 NCO units.
+
+Both records therefore come from sums that the specification does not fix
+to the unit: a magnitude that lies within a few thousandths of an LSB of
+its rounding point, and prompt sums of a few LSB, where the rounding of the
+design's chips is no longer small. The tolerance is not widened for them.
+Closing the gap needs either a specification of the chip rounding of
+sections 6.1 to 6.3 or a comparison rule for segments after a level step
+and after a rounding crossing.
 
 2. Conditions
 =============

@@ -168,7 +168,7 @@ doc/interface.rst.
 
 Each figure names the make target that measured it. The use-case figures are
 from seed 1 on the reset loop gains of this release. The figures of use
-cases 1, 2 and 4 and of the corners were measured on the design before its
+cases 1 and 2 and of the corners were measured on the design before its
 per-channel state moved into RAM tables. That change added one APB wait state
 to START commands, and the accuracy testbench sets each start index from the
 sample count at the command, so a run on this design starts some trials a few
@@ -192,14 +192,14 @@ and `make uc2` on the same design gave 1.388 Hz = 1.045 × CRB and
 | Use case 3, acquisition probability over 1,000 trials (seed 2) | 0.95 | 0.955 (0.940 to 0.967, 95 % Clopper-Pearson) | `make uc3_long` |
 | Use case 3, false-alarm probability over 1,000 searches (seed 2) | 0.01 | 0.0070 (0.0028 to 0.0144) | `make uc3_long` |
 | Use case 3, NumPy Monte Carlo of the specified design, acquisition and false alarm | | 0.951 and 0.007 | `make acq_mc` |
-| Use case 4, settling after 30 dB, L = 128, 256 | ≤ 500 µs | 340 and 357 µs | `make uc4` |
-| Use case 4, settling after 30 dB, L = 512, 1,024 | ≤ 500 µs | 523 and 723 µs (miss) | `make uc4` |
-| Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | +0.002, −0.010, −0.008, −0.006 dB, no lock lost | `make uc4` |
+| Use case 4, settling after 30 dB, L = 128, 256 | ≤ 500 µs | 340 and 357 µs, this design | `make uc4` |
+| Use case 4, settling after 30 dB, L = 512, 1,024 | ≤ 500 µs | 523 and 723 µs (miss), this design | `make uc4` |
+| Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | +0.002, −0.010, −0.008, −0.006 dB, no lock lost, this design (2 of 896 records beyond the model tolerance, see Known issues) | `make uc4` |
 | Corner, unwrap near half a turn per segment | no slip | 2.13 × CRB, no slip | `make corners` |
 | Corner, truncated periods with ±10 ppm code Doppler | ≤ 1/64 chip | 0.0925 chip at a period of 3 chips (miss), 0.0052 chip at the other periods | `make corners` |
 | Corner, ±10 ppm code Doppler over 900 segments | ≤ 1/64 chip | 0.0055 chip | `make corners` |
 | NCO SFDR, 22 frequency words | ≥ 90 dBc | 109.1 dBc worst | `make test-nco_sfdr` |
-| CORDIC angle, 493,272 vectors | ≤ 2 LSB of 16-bit turn | 0.82 LSB | `make test-freq_cordic` |
+| CORDIC angle and magnitude, 997,319 vectors | Bit for bit the recurrence of the interface specification, section 7.1 | 0 mismatches, angle within 0.825 LSB of the exact one | `make test-freq_cordic` |
 | Jump latency, degree 2 and 25 | < 64 cycles | 30 and 53 cycles | `make test-jump` |
 | Segment table write, 32 segments back to back | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Interval finalisation, 32 channels together | ≤ 76,800 clocks | 5,674 clocks | `make test-freq_noise` |
@@ -271,17 +271,19 @@ are listed in `dv/known_failures.txt`.
   attack.
 - `make uc4`: two of its four runs (128 and 1,024-sample blocks) each report
   one track record whose frequency differs from the model's by more than
-  the tolerance derived from the specification (38.5 and 36.1 NCO units
-  against 33.5, channel 14 interval 6 and channel 21 interval 5). The model
-  now follows the specification's fixed rounding of the FLL, the record
-  frequency and the mean magnitude, which removed the frequency-lock flag
-  difference. The remaining two are traced to the one-LSB magnitude
-  difference that section 7.1 of the specification permits, which the
-  tolerance leaves out. Both records follow segments with very small early
-  and late magnitudes right after the −30 dB step. Including that allowance
-  would make the tolerance too loose to be useful, so either section 7.1
-  must fix the magnitude exactly or a wider tolerance must be accepted. That
-  choice is open (doc/results.rst section 1.1).
+  the tolerance derived from the specification (40.0 and 39.2 NCO units
+  against 33.5, seed 1, channel 14 interval 6 at `S_ref` 124,648 and
+  channel 21 interval 5 at `S_ref` 109,304). The model now computes the
+  angle and magnitudes with the CORDIC recurrence that section 7.1 of the
+  specification defines bit for bit, and the two records remain. A log of
+  the design's segment sums traces them to the sums themselves, which the
+  specification does not fix to the unit. On channel 14 a late magnitude
+  of 25.50 rounds to 26 in the model and to 25 in the design (segment 243),
+  and the DLL then moves the later chip times. On channel 21 the first two
+  segments after the −30 dB step have prompt magnitudes of 5.2 and 2.2 LSB,
+  where the rounding of the design's chips moves their angles by 9 and
+  49 LSB. Removing them needs the chip rounding in the specification or a
+  comparison rule for such segments (doc/results.rst section 1.1).
 - `make corners`: with a truncated period of 3 chips and −10 ppm code
   Doppler the first track interval reads 0.0925 chip from the true code phase
   (0.0285 chip in the second). The DLL lags by about 0.03 chip over the first
@@ -314,7 +316,7 @@ are listed in `dv/known_failures.txt`.
   write and lost until the next interval (design review 3.2). It reaches
   only an internal lock report that glj_ctrl does not use, so nothing
   changes at the ports.
-- The accuracy runs of use cases 1, 2 and 4 and of the corners have not
+- The accuracy runs of use cases 1 and 2 and of the corners have not
   been repeated in full on this design (see Results). The start index of
   each trial depends on the timing of the APB accesses before it, so any
   change of that timing redraws the trials.
