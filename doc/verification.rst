@@ -340,11 +340,12 @@ gains, and the RRC-shaped noise then moves their phases by about 2e-5 turn
 RMS. After a level step down the magnitudes fall to a few LSB until the AGC
 has corrected the gain, and one LSB then moves D_j by 0.1 or more.
 
-T_N and the lock decisions leave such a crossing out, and no tolerance is
-widened for it. A record beyond T_N fails its run. The failure is traced
-through the sums and magnitudes of the segments before it, and it is listed
-as a known failure with its case only when a magnitude or angle of the model
-is shown to lie within the sum accuracy of a rounding point. A prompt
+T_N and the lock decisions leave such a crossing out, as they leave out
+segments whose sums are too small for the 1e-5 turn bound, and no tolerance
+is widened for either. A record beyond T_N fails its run. The failure is
+traced through the sums and magnitudes of the segments before it, and it is
+listed as a known failure with its case only when it is shown to follow
+from a magnitude that rounds the other way or from such small sums. A prompt
 magnitude close to ``LOCK_THRESHOLD`` is reported by the model after the
 test, as in section 3.1.
 
