@@ -59,6 +59,119 @@ package glj_freq_model_pkg;
     return $atan2(real'(im), real'(re)) / TWO_PI;
   endfunction
 
+  // ==========================================================================
+  // CORDIC recurrence of section 7.1
+  // ==========================================================================
+
+  localparam int CORDIC_STEPS = 16;
+  localparam int CORDIC_PRESHIFT = 6;
+  localparam int CORDIC_GAIN_SHIFT = 5;
+  localparam int CORDIC_ROUND_SHIFT = 18;
+  localparam int CORDIC_TURN_BITS = 24;
+  localparam int CORDIC_ANGLE_DROP = 8;
+  localparam longint CORDIC_GAIN = 159188;
+  localparam longint CORDIC_TURN = 64'sd16777216;
+  localparam longint CORDIC_ATAN[CORDIC_STEPS] = '{
+      2097152,
+      1238021,
+      654136,
+      332050,
+      166669,
+      83416,
+      41718,
+      20860,
+      10430,
+      5215,
+      2608,
+      1304,
+      652,
+      326,
+      163,
+      81
+  };
+
+  typedef struct {
+    real magnitude;
+    real angle;
+  } cordic_t;
+
+  function automatic longint power_of_two(int exponent);
+    return 64'sd1 <<< exponent;
+  endfunction
+
+  // floor(value / 2^exponent)
+  function automatic longint floor_shift(longint value, int exponent);
+    longint divisor;
+    longint quotient;
+    divisor  = power_of_two(exponent);
+    quotient = value / divisor;
+    if (quotient * divisor > value) quotient = quotient - 1;
+    return quotient;
+  endfunction
+
+  // Magnitude in 2^11 units and angle in 2^-16 turn of an integer sum
+  function automatic cordic_t cordic_spec(logic signed [ACC_W-1:0] re, logic signed [ACC_W-1:0] im);
+    cordic_t result;
+    longint x;
+    longint y;
+    longint z;
+    longint bound;
+    longint x_next;
+    longint product;
+    longint rounded;
+    int shift;
+
+    // Right half-plane
+    x = longint'(re);
+    y = longint'(im);
+    z = 0;
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+      z = CORDIC_TURN / 2;
+    end
+
+    // Normalisation
+    bound = (y >= 0) ? y : -y - 1;
+    if (x > bound) bound = x;
+    shift = ACC_W - 1;
+    while (bound > 1) begin
+      bound = bound / 2;
+      shift--;
+    end
+    if (shift >= CORDIC_PRESHIFT) begin
+      x = x * power_of_two(shift - CORDIC_PRESHIFT);
+      y = y * power_of_two(shift - CORDIC_PRESHIFT);
+    end else begin
+      x = floor_shift(x, CORDIC_PRESHIFT - shift);
+      y = floor_shift(y, CORDIC_PRESHIFT - shift);
+    end
+
+    // Iterations
+    for (int i = 0; i < CORDIC_STEPS; i++) begin
+      if (y >= 0) begin
+        x_next = x + floor_shift(y, i);
+        y = y - floor_shift(x, i);
+        z = z + CORDIC_ATAN[i];
+      end else begin
+        x_next = x - floor_shift(y, i);
+        y = y + floor_shift(x, i);
+        z = z - CORDIC_ATAN[i];
+      end
+      x = x_next;
+      z = z - CORDIC_TURN * floor_shift(z, CORDIC_TURN_BITS);
+    end
+
+    // Gain correction and rounding
+    product = floor_shift(x, CORDIC_GAIN_SHIFT) * CORDIC_GAIN;
+    rounded = floor_shift(product + power_of_two(CORDIC_ROUND_SHIFT - 1 + shift),
+                          CORDIC_ROUND_SHIFT + shift);
+    result.magnitude = (real'(rounded) > MAG_LIMIT) ? MAG_LIMIT : real'(rounded);
+    rounded = floor_shift(z + power_of_two(CORDIC_ANGLE_DROP - 1), CORDIC_ANGLE_DROP);
+    result.angle = real'(rounded % longint'(ANGLE_SCALE));
+    return result;
+  endfunction
+
   function automatic real disc_value(real late, real early);
     if (late + early <= 0.0) begin
       return 0.0;
@@ -254,6 +367,7 @@ package glj_freq_model_pkg;
 
     function SegmentExpect segment(glj_seg_result_t seg, output IntervalExpect interval);
       SegmentExpect expect_seg;
+      cordic_t prompt;
       real theta;
       real theta16;
       real pred;
@@ -281,11 +395,12 @@ package glj_freq_model_pkg;
         restart();
       end
 
-      theta = angle_turns(seg.prompt.i, seg.prompt.q);
-      theta16 = $floor(theta * ANGLE_SCALE + 0.5);
-      mag_p = mag_units(seg.prompt.i, seg.prompt.q);
-      mag_e = mag_units(seg.early.i, seg.early.q);
-      mag_l = mag_units(seg.late.i, seg.late.q);
+      prompt = cordic_spec(seg.prompt.i, seg.prompt.q);
+      theta16 = prompt.angle;
+      theta = theta16 / ANGLE_SCALE;
+      mag_p = prompt.magnitude;
+      mag_e = cordic_spec(seg.early.i, seg.early.q).magnitude;
+      mag_l = cordic_spec(seg.late.i, seg.late.q).magnitude;
 
       expect_seg.ch = seg.ch;
       expect_seg.gen = seg.gen;
