@@ -238,8 +238,9 @@ slice of a repeated array. The layout units are listed below.
      - ``glj_freq_input``, ``glj_freq_segment``, ``glj_finalise``,
        ``glj_fll``
      - Defaults
-   * - ``acq_corr``, ``acq_energy``, ``acq_peaks``
-     - ``glj_acq_corr``, ``glj_acq_energy``, ``glj_acq_peaks``
+   * - ``acq_corr``, ``acq_energy``, ``acq_peaks``, ``acq_decide``
+     - ``glj_acq_corr``, ``glj_acq_energy``, ``glj_acq_peaks``,
+       ``glj_acq_decide``
      - ``CELLS = 32`` for the correlators, one eighth of the bank
 
 7. Common cells

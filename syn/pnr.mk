@@ -18,7 +18,7 @@ PNR_CORES ?= $(JOBS)
 PNR_UNITS := head track agc jump nco ctrl \
   interp_halfband interp_farrow interp_dll \
   freq_input freq_segment freq_finalise freq_fll \
-  acq_corr acq_energy acq_peaks
+  acq_corr acq_energy acq_peaks acq_decide
 
 PNR_TOP_head            := glj_head
 PNR_TOP_track           := glj_track
@@ -36,6 +36,7 @@ PNR_TOP_freq_fll        := glj_fll
 PNR_TOP_acq_corr        := glj_acq_corr
 PNR_TOP_acq_energy      := glj_acq_energy
 PNR_TOP_acq_peaks       := glj_acq_peaks
+PNR_TOP_acq_decide      := glj_acq_decide
 
 # The early-point interpolator, the largest of the three identical points
 PNR_PARAMS_interp_farrow := FIRST=0
