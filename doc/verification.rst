@@ -681,7 +681,7 @@ accepted miss that is met again is reported for removal.
 
 The figures below come from every test of ``make test`` on seed 1, as
 ``make coverage`` reported them in a run of ``bash .ci/run`` on a clean
-clone. The design reaches 4,420 of 4,457 lines and 820 of 838 branches.
+clone. The design reaches 4,572 of 4,609 lines and 876 of 894 branches.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -699,23 +699,23 @@ clone. The design reaches 4,420 of 4,457 lines and 820 of 838 branches.
      - 100.0%
      - 100.0%
    * - ctrl
-     - 99.8%
-     - 98.2%
+     - 99.9%
+     - 98.4%
    * - freq
      - 98.6%
-     - 95.8%
+     - 96.1%
    * - head
      - 100.0%
      - 100.0%
    * - interp
-     - 99.0%
-     - 96.3%
+     - 98.9%
+     - 96.7%
    * - macros
      - 100.0%
      - 100.0%
    * - nco
      - 99.7%
-     - 96.9%
+     - 97.2%
    * - pngen
      - 99.6%
      - 100.0%
@@ -727,7 +727,7 @@ clone. The design reaches 4,420 of 4,457 lines and 820 of 838 branches.
      - 95.0%
    * - Design
      - 99.2%
-     - 97.9%
+     - 98.0%
 
 7. Planted faults
 =================
