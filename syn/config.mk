@@ -71,8 +71,3 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 
-# Hold repair after clock tree synthesis and global route aims 20 ps above
-# zero. The register-file macros hold their write data for 50 ps, and
-# extraction after detailed route moved such paths below zero by up to 1 ps
-# when the repair aimed at zero.
-export HOLD_SLACK_MARGIN ?= 20
