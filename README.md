@@ -193,59 +193,78 @@ The use-case figures are from seed 1 on the reset loop gains of this release.
 | Segment table write, 32 segments back to back | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Interval finalisation, 32 channels together | ≤ 76,800 clocks | 5,674 clocks | `make test-freq_noise` |
 | Coverage of the RTL, lines and branches | ≥ 90 % | 99.2 % of lines, 98.0 % of branches, every cover point of the test plan hit | `make coverage` |
-| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +91 ps worst slack (in glj_ctrl), previous design | `make synth-default` |
-| Cells, default build | | 828,802 cells, 53 macros, previous design | `make synth-default` |
+| Clock at the slow corner, default build | 2.604 ns, no negative slack | −1,141 ps after synthesis, −198.5 ps while the floorplan's timing repair ran (miss, APB write to the acquisition queue in glj_ctrl, see Known issues) | `make synth-default` |
+| Hold at the fast corner, default build, after synthesis, ideal clock | | −2 ps before any hold repair | `make synth-default` |
+| Cells, default build | | 601,640 cells, 73,792 flops, 105 macros (previous design 828,802 cells, 53 macros) | `make synth-default` |
 | Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +688 ps worst setup slack, no negative slack (previous design +718 ps) | `make synth-acq0_fll0` |
 | Hold at the fast corner, ACQ_EN=0 FLL_EN=0, after floorplan, ideal clock | | −2 ps at a register file's write data, before any hold repair | `make synth-acq0_fll0` |
 | Cells, ACQ_EN=0 FLL_EN=0 | | 387,115 cells, 51,212 flops, 87 macros (previous design 570,929 cells, 50 macros) | `make synth-acq0_fll0` |
 
-The ACQ_EN=0 FLL_EN=0 build was synthesized on this design, with its
-per-channel state in register-file tables: 84 `fakeregfile_32x46` and 3
-`fakeregfile_128x64` macros. Its figures and the per-unit table below are
-from the report of `make synth-acq0_fll0`. The default build has not been synthesized on this design (see Known
-issues), so its figures above are those of the previous design, in which the per-channel configuration and loop state were
-flip-flop arrays. That default build was synthesized before the record
-builder took its order queue and before the handoff and start paths of
-glj_ctrl were shortened, and the previous ACQ_EN=0 FLL_EN=0 build before the
-AGC step and realignment logic was added.
+### Synthesis
 
-The ACQ_EN=0 FLL_EN=0 build of this design is split by unit below (slow
-corner, after floorplan, data pins only, slack in ps of paths into and out of
-each unit), beside the cells of both builds of the previous design. A dash
-marks a unit that the build leaves out. The previous design's flops per unit
-were not reported.
+Both builds were synthesized with their per-channel state in register-file
+tables. The default build maps to 99 `fakeregfile_32x46`, 5
+`fakeregfile_128x64` and one `fakeram7_2048x39` macro, the ACQ_EN=0
+FLL_EN=0 build to 84 and 3 `fakeregfile` macros. The ACQ_EN=0 FLL_EN=0
+figures are from the report of `make synth-acq0_fll0` after floorplan. The
+floorplan step of `make synth-default` was stopped in its timing repair,
+after 500 iterations at −198.5 ps, so the default build's figures come from
+the same report script (scripts/synth_report.tcl) run on the synthesis
+result before floorplan, with wire-load models and no buffering. Both runs
+predate two small changes: the lock-flag write mask of
+glj_freq_seg_state (one gate on a mask bit) and the CELLS parameter of
+glj_acq_corr (no change at its shipped value).
 
-| Unit | Cells | Flops | Macros | Slack to / from | Cells, previous ACQ_EN=0 FLL_EN=0 | Cells, previous default |
+The table below splits both builds of this design by unit (slow corner,
+data pins only, slack in ps of paths into and out of each unit) and gives
+the cells of the previous design, in which the per-channel configuration and
+loop state were flip-flop arrays. A dash marks a unit that the build leaves
+out. The previous design's flops per unit were not reported.
+
+| Unit | Default: cells, flops, macros | Default: slack to / from | ACQ_EN=0 FLL_EN=0: cells, flops, macros | ACQ_EN=0 FLL_EN=0: slack to / from | Previous default: cells | Previous ACQ_EN=0 FLL_EN=0: cells |
 |---|---|---|---|---|---|---|
-| glj_acq | – | – | – | – | – | 194,007 |
-| glj_agc | 26,965 | 2,687 | 6 | 1,199 / 1,199 | 47,257 | 47,409 |
-| glj_ctrl | 53,525 | 7,705 | 16 | 688 / 957 | 111,304 | 141,453 |
-| glj_freq | 95,386 | 17,183 | 33 | 957 / 1,268 | 107,231 | 134,580 |
-| glj_head | 8,873 | 1,487 | 1 | 1,554 / 1,508 | 15,980 | 15,980 |
-| glj_interp | 124,205 | 13,421 | 17 | 1,215 / 1,215 | 152,591 | 158,123 |
-| glj_jump | 27,442 | 2,960 | 0 | 1,975 / 1,975 | 27,040 | 27,445 |
-| glj_nco | 40,336 | 3,598 | 2 | 1,287 / 1,287 | 51,094 | 50,796 |
-| glj_track | 10,375 | 2,170 | 12 | 1,616 / 1,616 | 58,424 | 58,681 |
+| glj_acq | 197,080, 19,617, 3 | 1,386 / 1,356 | – | – | 194,007 | – |
+| glj_agc | 26,710, 2,752, 6 | 1,180 / 1,180 | 26,965, 2,687, 6 | 1,199 / 1,199 | 47,409 | 47,257 |
+| glj_ctrl | 61,531, 8,976, 25 | −1,141 / −905 | 53,525, 7,705, 16 | 688 / 957 | 141,453 | 111,304 |
+| glj_freq | 104,190, 18,226, 37 | 957 / 1,240 | 95,386, 17,183, 33 | 957 / 1,268 | 134,580 | 107,231 |
+| glj_head | 8,822, 1,487, 1 | 1,554 / −388 | 8,873, 1,487, 1 | 1,554 / 1,508 | 15,980 | 15,980 |
+| glj_interp | 126,652, 13,932, 19 | 1,215 / 1,215 | 124,205, 13,421, 17 | 1,215 / 1,215 | 158,123 | 152,591 |
+| glj_jump | 25,865, 2,960, 0 | 1,980 / 1,980 | 27,442, 2,960, 0 | 1,975 / 1,975 | 27,445 | 27,040 |
+| glj_nco | 40,600, 3,669, 2 | 1,287 / 1,287 | 40,336, 3,598, 2 | 1,287 / 1,287 | 50,796 | 51,094 |
+| glj_track | 9,862, 2,171, 12 | 1,616 / 1,616 | 10,375, 2,170, 12 | 1,616 / 1,616 | 58,681 | 58,424 |
 
-The table of the previous design, with slack of both builds, is below.
+In the default build the worst path runs from the APB write strobe through
+the command decode of glj_ctrl to the channel queue of its acquisition
+control. The worst path out of glj_head (−388 ps) ends in another unit and has not
+been traced.
+In the ACQ_EN=0 FLL_EN=0 build the worst path into glj_ctrl runs from the
+APB write strobe to a record event queue. Elsewhere the worst paths run into
+glj_freq from glj_ctrl's configuration write to a table's write enable, into
+glj_agc to the loop table's write mask, and into glj_interp and glj_nco from
+a multiplier's input register to its product register.
 
-| Unit | Cells, default | Cells, ACQ_EN=0 FLL_EN=0 | Slack to / from, default | Slack to / from, ACQ_EN=0 FLL_EN=0 |
-|---|---|---|---|---|
-| glj_acq | 194,007 | – | 1,386 / 1,206 | – |
-| glj_agc | 47,409 | 47,257 | 1,319 / 1,319 | 1,319 / 1,319 |
-| glj_ctrl | 141,453 | 111,304 | 91 / 91 | 718 / 732 |
-| glj_freq | 134,580 | 107,231 | 1,268 / 1,250 | 1,268 / 1,268 |
-| glj_head | 15,980 | 15,980 | 1,633 / 1,130 | 1,633 / 1,454 |
-| glj_interp | 158,123 | 152,591 | 1,215 / 1,215 | 1,198 / 1,198 |
-| glj_jump | 27,445 | 27,040 | 1,954 / 1,973 | 1,978 / 1,978 |
-| glj_nco | 50,796 | 51,094 | 1,287 / 1,287 | 1,287 / 1,287 |
-| glj_track | 58,681 | 58,424 | 1,605 / 1,605 | 1,605 / 1,605 |
+Each unit below 60,000 cells can be laid out alone. glj_acq (its
+correlator bank is 159,303 cells), glj_interp (the half-band filter is
+31,320 cells and each of the three Farrow points about 25,000), glj_freq
+(its input stage with the CORDIC is about 44,000) and glj_ctrl (61,531) are
+larger, so `make pnr` lays them out as their submodules or, for the
+correlator bank, as a slice of 32 of its 256 cells.
 
-In this design the worst path into glj_ctrl runs from the APB write strobe
-to a record event queue, into glj_freq from glj_ctrl's configuration write to
-a table's write enable, into glj_agc to the loop table's write mask, and into
-glj_interp and glj_nco from a multiplier's input register to its product
-register, as `make synth-acq0_fll0` reports.
+### Layout
+
+`make pnr` lays out each layout unit of the default build alone in the
+OpenROAD flow on ASAP7 through detailed route, at 2.604 ns with input and
+output delays of 30 % of the period (5 % for hold) on every port of the
+unit, parasitics extracted from the routing and power at the slow corner
+with the tool's default switching activity. The figures are printed by
+`make pnr-report`. Detailed route took about an hour per 10,000 cells on
+the shared machine, so only the units below have been laid out in this
+release.
+
+| Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Make target |
+|---|---|---|---|---|---|---|---|---|---|
+| head (glj_head) | 1,430 | 3,252 | 44.0 % | 1 | +928 / 0 | +27 | 0 | 3.43 | `make pnr-head` |
+| track (glj_track with glj_pngen) | 3,022 | 6,925 | 43.6 % | 12 | +1,014 / 0 | −1 (miss) | 0 | 28.50 | `make pnr-track` |
 
 ## Known issues
 
@@ -302,24 +321,30 @@ are listed in `dv/known_failures.txt`.
 - The record path is proven with source queues of one record for framing,
   order and channel order at the port, because the solver does not decide
   queues of two since the order queue was added.
-- Synthesis: the default build has not been synthesized since the
-  per-channel state moved into register-file tables, so its figures under
-  Results are those of the previous design. `make synth-default` was started
-  on this design and stopped unfinished in its Yosys step after 75 minutes
-  on a shared machine, where the previous design took 2 hours 7 minutes.
-  `make synth-acq0_fll0` finished synthesis and floorplan on this design
-  (+688 ps). glj_interp (124,205 cells: three Farrow datapaths, the
-  half-band filter and the DLL) and glj_freq (95,386 cells: the CORDIC
-  pipeline and the finaliser's wide multipliers) are each above the
-  60,000 cells that one layout run holds, and will have to be laid out as
-  their submodules. Hold at the fast corner is known only before clock tree
-  and hold repair (−2 ps at a register file's write data). Three units were synthesized alone
-  at their default parameters during the change, by hand with `make
-  synth-default SYNTH_TOP=<unit>` and a file list of their own, before the
-  final merge: glj_freq 104,384 cells, 18,226 flops, 37 macros, +284 ps;
-  glj_interp 126,275 cells, 13,932 flops, 19 macros, +597 ps; glj_agc
-  26,903 cells, 2,752 flops, 6 macros, +1,024 ps. The acquisition
-  correlator bank is about 159,000 cells. `make pnr` does not exist yet.
+- `make synth-default` misses 2.604 ns in glj_ctrl: −1,141 ps after
+  synthesis and −198.5 ps after 500 iterations of the floorplan's timing
+  repair, which was then stopped (1,610 failing endpoints, all in the channel
+  queue of the acquisition control). An APB write of START_ACQ is decoded
+  from `pwrite` and the address on its completing clock, and the decode
+  drives the queue's push and write enables in the same clock through a net
+  of 38 loads that is not yet buffered before placement. glj_ctrl_acq alone
+  meets timing (+486 ps). The fix is to decode the command on the START
+  wait clock that the specification already gives (interface section 9.2)
+  and act from registers on the completing clock. It has not been made in
+  this release, and the default build has not been synthesized again. A
+  path out of glj_head at −388 ps has not been traced. The ACQ_EN=0 FLL_EN=0
+  build has no acquisition control and meets the clock (+688 ps).
+- Layout: only head and track have been laid out (`make pnr-head`,
+  `make pnr-track`). Detailed route took about an hour per 10,000 cells on
+  the shared machine, and the other layout units of syn/pnr.mk (agc, jump,
+  nco, ctrl, the interpolator, frequency and acquisition submodules) have
+  not finished. Their synthesis figures are in the table above. track ends
+  with −0.55 ps of hold slack at BC at a register file's write data (best
+  figure, shown as −1), because extraction after detailed route moved three
+  paths that the clock tree step had repaired to zero by less than 1 ps. A
+  second attempt with a hold margin of 20 ps stopped in the clock tree step
+  at the resizer's buffer limit (2,315 hold buffers), so the flow keeps the
+  default margin.
 - One mutant (m01) is waived: the mutated half-band declares zero-length
   arrays, which slang refuses, so eqy cannot read it.
 - The units nco, track, the top level and the common cells drew no row of
