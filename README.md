@@ -13,7 +13,9 @@ code phase of the pilot, its carrier frequency by phase-slope regression over
 up to 150 segments of 256 chips, and its level, and it closes an AGC loop in
 1/64 dB steps through the channelizer that feeds it. All 32 channels share one
 input stream at up to one sample per clock at 384 MHz. The block is written in
-SystemVerilog for the ASAP7 flow. This is release 1.0 of the block.
+SystemVerilog for the ASAP7 flow. This is release 1.0 of the block. The
+tracking-only build meets the 384 MHz clock in synthesis; the default build
+does not yet, by one path in glj_ctrl (see Known issues).
 
 ## Block diagram
 
