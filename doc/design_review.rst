@@ -109,8 +109,8 @@ The table below lists the faults of the first review.
      - Serious
      - Straddle cells, threshold for the larger cell count, capture shift from
        the AGC setpoint, loss budget in the specification.
-     - ``acq_search`` for the cells and threshold; ``make uc3`` (99 of 100
-       acquired at -20 dB within ±2 kHz, one false alarm in 100 searches)
+     - ``acq_search`` for the cells and threshold; ``make uc3`` (97 of 100
+       acquired at -20 dB within ±2 kHz, no false alarm in 100 searches)
    * - 1.11
      - APB reads stealing pipeline read ports held tready low half the time.
      - Serious
@@ -220,8 +220,8 @@ The table below lists the cases of the second review.
        noncoherent sums, peak list and noise floor (specification, acquisition
        section).
      - ``acq_search`` checks the scaled energies against the model;
-       ``top_acq_one`` against the top-level model; ``make uc3`` (99 of 100
-       within ±2 kHz, one false alarm in 100)
+       ``top_acq_one`` against the top-level model; ``make uc3`` (97 of 100
+       within ±2 kHz, no false alarm in 100)
    * - 2.4
      - A stalled gain word must either change while TVALID is high, which
        AXI4-Stream forbids, or arrive with an expired index and wait 2^16

@@ -466,15 +466,15 @@ section 6.3 and the theory of section 6.2.
      - Make target
    * - Trials acquired in one dwell, of 100
      - at least 95
-     - 99 (PASS)
+     - 97 (PASS)
      - ``make uc3``
    * - False alarms in 100 noise-only searches
      - at most 1
-     - 1 (PASS)
+     - 0 (PASS)
      - ``make uc3``
    * - Position of peak 0 less the true code phase, detected trials
      - within half a chip
-     - +0.0070 chip mean, 0.278 chip worst
+     - +0.0209 chip mean, 0.256 chip worst
      - ``make uc3``
    * - Probability of acquisition in one dwell
      - 0.95
@@ -514,10 +514,11 @@ probability close to 0.95, so the count target of 100 trials has no margin.
 At a probability of 0.951 a run of 100 trials falls below 95 acquisitions
 with probability 0.37, and at a false-alarm probability of 0.007 a run
 raises more than one false alarm with probability 0.16. The pass of
-``make uc3`` on seed 1 (99 acquired) is therefore not evidence of margin.
-The one miss of that run (trial 73, 1,400 Hz) had its peak 0 at the true
-phase with E0 · cells / noise sum at 2.412, below the threshold of 2.578.
-The false alarm (trial 52) reached 2.702.
+``make uc3`` on seed 1 (97 acquired) is therefore not evidence of margin.
+Each of the three misses of that run (trials 73, 82 and 97 at 1,400, 813
+and 748 Hz) had its peak 0 within a quarter chip of the true phase, with
+E0 · cells / noise sum at 2.103, 2.260 and 2.503, below the threshold of
+2.578. No noise-only search exceeded 2.493.
 
 6.1 Conditions
 --------------

@@ -177,9 +177,9 @@ The use-case figures are from seed 1 on the reset loop gains of this release.
 | Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.422 Hz = 1.060 × CRB, 1.000 × model | `make uc1_open` |
 | Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01311 chip | `make uc2` |
 | Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00014 chip | `make uc2` |
-| Use case 3, acquired in one dwell at −20 dB, 1,024-chip window, carrier within ±2 kHz | ≥ 95 of 100 | 99 of 100 | `make uc3` |
-| Use case 3, false alarms in noise-only searches | ≤ 1 of 100 | 1 of 100 | `make uc3` |
-| Use case 3, position of peak 0 less the true code phase | within ½ chip | +0.0070 chip mean, 0.278 chip worst | `make uc3` |
+| Use case 3, acquired in one dwell at −20 dB, 1,024-chip window, carrier within ±2 kHz | ≥ 95 of 100 | 97 of 100 | `make uc3` |
+| Use case 3, false alarms in noise-only searches | ≤ 1 of 100 | 0 of 100 | `make uc3` |
+| Use case 3, position of peak 0 less the true code phase | within ½ chip | +0.0209 chip mean, 0.256 chip worst | `make uc3` |
 | Use case 3, acquisition probability over 1,000 trials (seed 2) | 0.95 | 0.955 (0.940 to 0.967, 95 % Clopper-Pearson) | `make uc3_long` |
 | Use case 3, false-alarm probability over 1,000 searches (seed 2) | 0.01 | 0.0070 (0.0028 to 0.0144) | `make uc3_long` |
 | Use case 3, NumPy Monte Carlo of the specified design, acquisition and false alarm | | 0.951 and 0.007 | `make acq_mc` |
@@ -306,7 +306,7 @@ are listed in `dv/known_failures.txt`.
   cause has not been traced. At the reset gains every `make uc2` record
   agrees.
 - `make uc3` meets both targets on seed 1 with carrier offsets within
-  ±2 kHz (99 acquisitions, one false alarm), but the design as specified
+  ±2 kHz (97 acquisitions, no false alarm), but the design as specified
   acquires with a probability of about 0.95 there (`make uc3_long`, `make
   acq_mc`, `make acq_theory` agree). A run of 100 trials therefore falls
   below 95 acquisitions about 37 % of the time and has more than one false
