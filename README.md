@@ -267,6 +267,7 @@ release.
 |---|---|---|---|---|---|---|---|---|---|
 | head (glj_head) | 1,430 | 3,252 | 44.0 % | 1 | +928 / 0 | +27 | 0 | 3.43 | `make pnr-head` |
 | track (glj_track with glj_pngen) | 3,022 | 6,925 | 43.6 % | 12 | +1,014 / 0 | −1 (miss) | 0 | 28.50 | `make pnr-track` |
+| agc (glj_agc) | 4,329 | 10,268 | 42.2 % | 6 | +765 / 0 | +8 | 0 | 34.60 | `make pnr-agc` |
 
 ## Known issues
 
@@ -336,11 +337,11 @@ are listed in `dv/known_failures.txt`.
   this release, and the default build has not been synthesized again. A
   path out of glj_head at −388 ps has not been traced. The ACQ_EN=0 FLL_EN=0
   build has no acquisition control and meets the clock (+688 ps).
-- Layout: only head and track have been laid out (`make pnr-head`,
-  `make pnr-track`). Detailed route took about an hour per 10,000 cells on
-  the shared machine, and the other layout units of syn/pnr.mk (agc, jump,
-  nco, ctrl, the interpolator, frequency and acquisition submodules) have
-  not finished. Their synthesis figures are in the table above. track ends
+- Layout: only head, track and agc have been laid out (`make pnr-head`,
+  `make pnr-track`, `make pnr-agc`). Detailed route took about an hour per
+  10,000 cells on the shared machine, and the other layout units of
+  syn/pnr.mk (jump, nco, ctrl, the interpolator, frequency and acquisition
+  submodules) have not been run. Their synthesis figures are in the table above. track ends
   with −0.55 ps of hold slack at BC at a register file's write data (best
   figure, shown as −1), because extraction after detailed route moved three
   paths that the clock tree step had repaired to zero by less than 1 ps. A
