@@ -478,11 +478,11 @@ section 6.3 and the theory of section 6.2.
      - ``make uc3``
    * - Probability of acquisition in one dwell
      - 0.95
-     - 955 of 1,000 = 0.955 (0.940 to 0.967)
+     - 959 of 1,000 = 0.959 (0.945 to 0.970)
      - ``make uc3_long``
    * - False-alarm probability per search
      - 0.01
-     - 7 of 1,000 = 0.0070 (0.0028 to 0.0144)
+     - 4 of 1,000 = 0.0040 (0.0011 to 0.0102)
      - ``make uc3_long``
    * - Probability of acquisition, sample-level Monte Carlo of the
        specified design, 1,000 searches
@@ -506,8 +506,8 @@ The Monte Carlo intervals are Wilson score intervals at 95 %. The figures of
 ``make uc3_long`` come from a complete run with 25 trials per simulation, the
 default of ``UC3_LONG_CHUNK``. Its acquisition and false-alarm probabilities lie
 inside the intervals of the Monte Carlo, and the theory lies inside the
-interval of the run. The position error of its 955 detections was +0.0028 chip
-on average and 0.329 chip at worst.
+interval of the run. The position error of its 959 detections was +0.0033 chip
+on average and 0.337 chip at worst.
 
 With offsets up to ±2 kHz the design as specified acquires with a
 probability close to 0.95, so the count target of 100 trials has no margin.

@@ -180,8 +180,8 @@ The use-case figures are from seed 1 on the reset loop gains of this release.
 | Use case 3, acquired in one dwell at −20 dB, 1,024-chip window, carrier within ±2 kHz | ≥ 95 of 100 | 97 of 100 | `make uc3` |
 | Use case 3, false alarms in noise-only searches | ≤ 1 of 100 | 0 of 100 | `make uc3` |
 | Use case 3, position of peak 0 less the true code phase | within ½ chip | +0.0209 chip mean, 0.256 chip worst | `make uc3` |
-| Use case 3, acquisition probability over 1,000 trials (seed 2) | 0.95 | 0.955 (0.940 to 0.967, 95 % Clopper-Pearson) | `make uc3_long` |
-| Use case 3, false-alarm probability over 1,000 searches (seed 2) | 0.01 | 0.0070 (0.0028 to 0.0144) | `make uc3_long` |
+| Use case 3, acquisition probability over 1,000 trials (seed 2) | 0.95 | 0.959 (0.945 to 0.970, 95 % Clopper-Pearson) | `make uc3_long` |
+| Use case 3, false-alarm probability over 1,000 searches (seed 2) | 0.01 | 0.0040 (0.0011 to 0.0102) | `make uc3_long` |
 | Use case 3, NumPy Monte Carlo of the specified design, acquisition and false alarm | | 0.951 and 0.007 | `make acq_mc` |
 | Use case 4, settling after 30 dB, L = 128, 256 | ≤ 500 µs | 340 and 357 µs | `make uc4` |
 | Use case 4, settling after 30 dB, L = 512, 1,024 | ≤ 500 µs | 523 and 723 µs (miss) | `make uc4` |
@@ -311,7 +311,7 @@ are listed in `dv/known_failures.txt`.
   acquires with a probability of about 0.95 there (`make uc3_long`, `make
   acq_mc`, `make acq_theory` agree). A run of 100 trials therefore falls
   below 95 acquisitions about 37 % of the time and has more than one false
-  alarm about 16 % of the time (seed 2 gave 94 in its first 100). The
+  alarm about 16 % of the time (seed 2 gave 93 in its first 100). The
   design loses nothing measurable against the Monte Carlo of the
   specification. Margin needs a change of the specification (threshold,
   dwells or frequency bins).
