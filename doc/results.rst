@@ -488,11 +488,11 @@ section 6.3 and the theory of section 6.2.
        specified design, 1,000 searches
      -
      - 0.951 (0.936 to 0.963)
-     - ``make acq_mc``
+     - ``make acq_mc ACQ_MC_SEARCHES=1000``
    * - False-alarm probability, the same Monte Carlo
      -
      - 0.007 (0.003 to 0.014)
-     - ``make acq_mc``
+     - ``make acq_mc ACQ_MC_SEARCHES=1000``
    * - Probability of acquisition, theory of the best cell
      -
      - 0.955
@@ -750,8 +750,9 @@ recover 0.025 dB and 2 of 1,000 acquisitions.
 The RTL trials are compared with the design configuration of the Monte
 Carlo through the statistic E0 · cells / noise sum, which carries more
 information than the decisions. ``make acq_mc`` reads the trial logs of
-``build/vuc3`` and ``build/vuc3_long`` for this. The comparison is listed
-below.
+``build/vuc3`` and ``build/vuc3_long`` for this. The comparison below is
+from its default run of 2,000 searches of each kind after ``make uc3`` and
+``make uc3_long`` on this design.
 
 .. list-table:: RTL trials against the sample-level Monte Carlo
    :header-rows: 1
@@ -762,15 +763,15 @@ below.
      - Difference (95 %)
      - Kolmogorov-Smirnov p
    * - E0 · cells / noise sum, signal trials, mean
-     - 3.561 over 1,100
-     - 3.581 over 1,000
-     - -0.020 ± 0.052
-     - 0.61
+     - 3.571 over 1,100
+     - 3.596 over 2,000
+     - -0.025 ± 0.045
+     - 0.64
    * - E0 · cells / noise sum, noise-only searches, mean
-     - 2.122 over 1,100
-     - 2.121 over 1,000
-     - +0.002 ± 0.012
-     - 0.74
+     - 2.123 over 1,100
+     - 2.120 over 2,000
+     - +0.003 ± 0.010
+     - 0.80
 
 The RTL and the Monte Carlo agree within the statistical error, so the
 design loses nothing against the specification beyond the specified

@@ -182,7 +182,7 @@ The use-case figures are from seed 1 on the reset loop gains of this release.
 | Use case 3, position of peak 0 less the true code phase | within ½ chip | +0.0209 chip mean, 0.256 chip worst | `make uc3` |
 | Use case 3, acquisition probability over 1,000 trials (seed 2) | 0.95 | 0.959 (0.945 to 0.970, 95 % Clopper-Pearson) | `make uc3_long` |
 | Use case 3, false-alarm probability over 1,000 searches (seed 2) | 0.01 | 0.0040 (0.0011 to 0.0102) | `make uc3_long` |
-| Use case 3, NumPy Monte Carlo of the specified design, acquisition and false alarm | | 0.951 and 0.007 | `make acq_mc` |
+| Use case 3, NumPy Monte Carlo of the specified design, acquisition and false alarm | | 0.951 and 0.007 over 1,000 searches | `make acq_mc ACQ_MC_SEARCHES=1000` |
 | Use case 4, settling after 30 dB, L = 128, 256 | ≤ 500 µs | 340 and 357 µs | `make uc4` |
 | Use case 4, settling after 30 dB, L = 512, 1,024 | ≤ 500 µs | 523 and 723 µs (miss) | `make uc4` |
 | Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | +0.002, −0.010, −0.008, −0.006 dB, no lock lost (2 of 896 records beyond the model tolerance, see Known issues) | `make uc4` |
