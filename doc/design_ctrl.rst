@@ -159,11 +159,54 @@ written since reset, and the read data and the configuration check
 which completes the access. The written flag is sampled with the read, so
 data and flag always belong to the same clock.
 
+Every effect of an access is formed from registers. APB holds the address,
+direction, strobes and write data from the setup clock to the completion,
+and the access clock always follows the setup clock. The completing clock is
+therefore known one clock ahead. The setup clock registers the write data,
+and the setup and wait clocks register what the completing clock must do, as
+listed below.
+
+.. list-table:: Completion registers
+   :header-rows: 1
+
+   * - Register
+     - Loaded on
+     - Content
+   * - ``complete_r``
+     - Setup clock of an access without a wait state, wait clock
+     - The next clock completes the access
+   * - ``write_r``, ``wdata_r``
+     - Setup clock
+     - ``pwrite`` and ``pwdata``
+   * - ``reg_write_due_r``
+     - Setup clock
+     - Global register write that passed the static checks
+   * - ``cfg_write_due_r``
+     - Setup clock
+     - Configuration register write that passed the static checks
+   * - ``stop_due_r``
+     - Setup clock
+     - STOP that passed the static checks
+   * - ``start_at_due_r``, ``start_acq_due_r``
+     - Wait clock
+     - START_AT or START_ACQ that passed the static and configuration checks
+
 On the completing clock the state checks use the channel state of that clock:
 configuration writes, START_AT and START_ACQ need idle or lost, STOP needs
-any state but idle. A refused write has no effect. A write reaches the tables
-on its completing clock, and the next access cannot read before the clock
-after, so APB always reads what it has written.
+any state but idle. The state check is the one check that cannot be made
+ahead, because a report on the wait clock can still move the channel to idle
+or lost. It reads the state flops. The write strobes, the table writes, the
+commands to the channel states, the start queue and the acquisition queue,
+and ``pslverr`` are formed from the due registers and this check. No path
+runs from an APB input to them, and a START_ACQ reaches the queue of
+``glj_ctrl_acq`` from flops. The APB inputs drive only the setup decode, the
+table reads issued on the setup clock and the write test of re-acquisition
+(section 2.3). On the completing clock they are compared with the registers
+by assertions.
+
+A refused write has no effect. A write reaches the tables on its completing
+clock, and the next access cannot read before the clock after, so APB always
+reads what it has written.
 
 The rules below refine the interface where it leaves a choice.
 
@@ -287,7 +330,10 @@ table on one clock, its configuration is checked into a register on the next,
 and on the third the channel is started as by START_ACQ. The read and the
 check are taken only on clocks with no write access in progress (``psel``
 and ``pwrite`` not both high), because a write that completes on any of the three clocks
-would make the loaded configuration differ from the checked one. An access
+would make the loaded configuration differ from the checked one. The check
+table reads on every clock on which a channel is marked, and only the read of
+a clock without a write in progress is checked. The APB inputs then drive two
+flops here and not the read enable of the table. An access
 with at most one wait state that completes on the start clock is in progress
 on the check clock, so the start clock never completes a write and the start
 channel is selected from flops alone. A channel whose configuration is no
@@ -616,7 +662,10 @@ written from the interface and run with assertions on.
        with drop counting, interrupt masking and clear against a new event,
        reset in a run. Every access checks its wait states against interface
        section 9.2, and a gain word is written one clock before, on and one
-       clock after the setup clock of a CH_AGC_GAIN read. ``ctrl`` uses 8 channels and ``ctrl_32`` the full 32.
+       clock after the setup clock of a CH_AGC_GAIN read. A lock loss or a
+       start refusal of the channel on the wait clock of START_AT (accepted),
+       a lock loss on its completing clock (refused, loss kept) and a lock
+       loss on the completing clock of STOP (loss dropped). ``ctrl`` uses 8 channels and ``ctrl_32`` the full 32.
    * - ``ctrl``, ``ctrl_32`` (acquisition)
      - A ``glj_acq`` model answers commands with planned results. START_ACQ
        arm and pipeline copy, every command field, the shift at setpoints on

@@ -326,7 +326,10 @@ module glj_ctrl
     check_ok_r      <= acq_startable(acq_cfg_unpack(check_cfg));
   end
 
-  // Re-acquisition needs glj_acq, so the build without it has no table.
+  // Re-acquisition needs glj_acq, so the build without it has no table. The
+  // table reads while any channel is marked, which keeps the APB inputs of
+  // write_busy off its read enable. Only the read of a check_read clock is
+  // used.
   if (ACQ_EN) begin : g_check_table
     glj_ram_1r1w #(
         .DEPTH(NUM_CHANNELS),
@@ -337,7 +340,7 @@ module glj_ctrl
         .i_wr_addr(ROW_W'(cfg_wr.ch)),
         .i_wr_data(acq_cfg_pack(cfg_wr.data)),
         .i_wr_mask(acq_cfg_pack(cfg_wr.mask)),
-        .i_rd_en  (check_read),
+        .i_rd_en  (reacquire_any),
         .i_rd_addr(ROW_W'(reacquire_ch)),
         .o_rd_data(check_cfg)
     );

@@ -102,6 +102,7 @@ module glj_ctrl_regs
   logic                                         cmd_start_acq;
   logic                                         cmd_stop;
   logic                                         static_error;
+  logic                                         write_ok;
   logic             [           APB_DATA_W-1:0] read_data;
   logic                                         table_wait;
   logic                                         cfg_read;
@@ -109,14 +110,22 @@ module glj_ctrl_regs
 
   glj_ctrl_sel_e                                sel_r;
   logic             [                 CH_W-1:0] ch_r;
+  logic                                         write_r;
+  logic             [           APB_DATA_W-1:0] wdata_r;
   logic                                         cmd_start_at_r;
   logic                                         cmd_start_acq_r;
-  logic                                         cmd_stop_r;
   logic                                         static_error_r;
   logic             [           APB_DATA_W-1:0] prdata_r;
   logic                                         wait_r;
+  logic                                         complete_r;
+  logic                                         reg_write_due_r;
+  logic                                         cfg_write_due_r;
+  logic                                         stop_due_r;
+  logic                                         start_at_due_r;
+  logic                                         start_acq_due_r;
   glj_ctrl_ch_cfg_t                             table_cfg;
   logic             [         GAIN_VALUE_W-1:0] table_gain;
+  logic                                         start_write;
   logic                                         start_cfg_error;
   logic             [           APB_DATA_W-1:0] table_data;
 
@@ -147,6 +156,8 @@ module glj_ctrl_regs
       sel
   )) || (pwrite && (sel == SEL_CH_COMMAND) &&
          !(cmd_start_at || (cmd_start_acq && ACQ_EN) || cmd_stop));
+
+  assign write_ok = pwrite && !static_error;
 
   // Table reads and start commands
   assign cfg_read = !pwrite && sel_channel_cfg(sel);
@@ -208,29 +219,62 @@ module glj_ctrl_regs
     end
   end
 
+  // Every effect of an access is decided from these registers. APB holds the
+  // address, direction and data from the setup clock to the completion, and
+  // the access clock always follows the setup clock, so the completion clock
+  // is known one clock ahead and no APB input reaches the tables, the queues
+  // or the channel states.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sel_r           <= SEL_NONE;
       ch_r            <= '0;
+      write_r         <= 1'b0;
       cmd_start_at_r  <= 1'b0;
       cmd_start_acq_r <= 1'b0;
-      cmd_stop_r      <= 1'b0;
       static_error_r  <= 1'b0;
       prdata_r        <= '0;
       wait_r          <= 1'b0;
+      complete_r      <= 1'b0;
+      reg_write_due_r <= 1'b0;
+      cfg_write_due_r <= 1'b0;
+      stop_due_r      <= 1'b0;
+      start_at_due_r  <= 1'b0;
+      start_acq_due_r <= 1'b0;
     end else if (setup) begin
       sel_r           <= sel;
       ch_r            <= addr_ch;
+      write_r         <= pwrite;
       cmd_start_at_r  <= cmd_start_at;
       cmd_start_acq_r <= cmd_start_acq;
-      cmd_stop_r      <= cmd_stop;
       static_error_r  <= static_error;
       prdata_r        <= read_data;
       wait_r          <= table_wait;
+      complete_r      <= !table_wait;
+      reg_write_due_r <= write_ok && (sel != SEL_CH_COMMAND) && !sel_channel_cfg(sel);
+      cfg_write_due_r <= write_ok && sel_channel_cfg(sel);
+      stop_due_r      <= write_ok && (sel == SEL_CH_COMMAND) && cmd_stop;
+      start_at_due_r  <= 1'b0;
+      start_acq_due_r <= 1'b0;
     end else if (wait_r) begin
-      static_error_r <= static_error_r || start_cfg_error;
-      prdata_r       <= table_data;
-      wait_r         <= 1'b0;
+      static_error_r  <= static_error_r || start_cfg_error;
+      prdata_r        <= table_data;
+      wait_r          <= 1'b0;
+      complete_r      <= 1'b1;
+      start_at_due_r  <= start_write && cmd_start_at_r && !start_cfg_error;
+      start_acq_due_r <= start_write && cmd_start_acq_r && !start_cfg_error;
+    end else begin
+      complete_r      <= 1'b0;
+      reg_write_due_r <= 1'b0;
+      cfg_write_due_r <= 1'b0;
+      stop_due_r      <= 1'b0;
+      start_at_due_r  <= 1'b0;
+      start_acq_due_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      wdata_r <= pwdata;
     end
   end
 
@@ -238,7 +282,8 @@ module glj_ctrl_regs
   // APB wait clock: table read data and start checks
   // ==========================================================================
 
-  assign start_cfg_error = pwrite && (sel_r == SEL_CH_COMMAND) && ((cmd_start_at_r && !cfg_valid(
+  assign start_write = write_r && (sel_r == SEL_CH_COMMAND) && !static_error_r;
+  assign start_cfg_error = write_r && (sel_r == SEL_CH_COMMAND) && ((cmd_start_at_r && !cfg_valid(
       table_cfg, interval_n_r
   )) || (cmd_start_acq_r && !acq_cfg_valid(
       table_cfg, interval_n_r
@@ -266,19 +311,23 @@ module glj_ctrl_regs
       end
       default:            table_data = '0;
     endcase
-    if (pwrite) begin
+    if (write_r) begin
       table_data = '0;
     end
   end
 
   // ==========================================================================
-  // APB access phase: state checks and write strobes
+  // APB completion: state checks and write strobes
   // ==========================================================================
 
+  // The state check is the one check left for the completion clock, because
+  // a report on the wait clock can still move the channel to idle or lost.
+  // It reads the state flops only.
   glj_state_e access_state;
   logic       access_startable;
   logic       state_error;
   logic       apb_write;
+  logic       cfg_write;
   logic       cmd_write;
   logic       start_accept;
   logic       start_acq_accept;
@@ -287,21 +336,19 @@ module glj_ctrl_regs
   assign access_state = i_state[ch_r];
   assign access_startable = (access_state == STATE_IDLE) || (access_state == STATE_LOST);
 
-  assign state_error = pwrite && ((sel_channel_cfg(
-      sel_r
-  ) && !access_startable) ||
-      ((sel_r == SEL_CH_COMMAND) && (cmd_start_at_r || cmd_start_acq_r) && !access_startable) ||
-      ((sel_r == SEL_CH_COMMAND) && cmd_stop_r && (access_state == STATE_IDLE)));
+  assign state_error = ((cfg_write_due_r || start_at_due_r || start_acq_due_r) &&
+      !access_startable) || (stop_due_r && (access_state == STATE_IDLE));
 
-  assign apb_write = access && !wait_r && pwrite && !static_error_r && !state_error;
-  assign cmd_write = apb_write && (sel_r == SEL_CH_COMMAND);
-  assign start_accept = cmd_write && cmd_start_at_r;
-  assign start_acq_accept = cmd_write && cmd_start_acq_r;
-  assign stop_accept = cmd_write && cmd_stop_r;
+  assign cfg_write = cfg_write_due_r && access_startable;
+  assign start_accept = start_at_due_r && access_startable;
+  assign start_acq_accept = start_acq_due_r && access_startable;
+  assign stop_accept = stop_due_r && (access_state != STATE_IDLE);
+  assign cmd_write = start_accept || start_acq_accept || stop_accept;
+  assign apb_write = reg_write_due_r || cfg_write || cmd_write;
 
   assign prdata = prdata_r;
   assign pready = i_rst_n && !wait_r;
-  assign pslverr = access && !wait_r && (static_error_r || state_error);
+  assign pslverr = complete_r && (static_error_r || state_error);
 
   // ==========================================================================
   // Global registers
@@ -309,7 +356,7 @@ module glj_ctrl_regs
 
   logic [IRQ_W-1:0] irq_clear;
 
-  assign irq_clear = (apb_write && (sel_r == SEL_IRQ_STATUS)) ? pwdata[IRQ_W-1:0] : '0;
+  assign irq_clear = (reg_write_due_r && (sel_r == SEL_IRQ_STATUS)) ? wdata_r[IRQ_W-1:0] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -335,32 +382,32 @@ module glj_ctrl_regs
       auto_reacquire_r      <= ACQ_CFG_RESET[ACQ_CFG_AUTO_REACQUIRE_BIT];
       acq_threshold_r       <= ACQ_THRESHOLD_VALUE_W'(ACQ_THRESHOLD_RESET);
       acq_timeout_r         <= ACQ_TIMEOUT_VALUE_W'(ACQ_TIMEOUT_RESET);
-    end else if (apb_write) begin
+    end else if (reg_write_due_r) begin
       case (sel_r)
-        SEL_IRQ_ENABLE:          irq_enable_r <= pwdata[IRQ_W-1:0];
-        SEL_INTERVAL_N:          interval_n_r <= pwdata[INTERVAL_N_VALUE_W-1:0];
-        SEL_DLL_KP:              dll_kp_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_DLL_KI:              dll_ki_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_FLL_KP_PULLIN:       fll_kp_pullin_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_FLL_KI_PULLIN:       fll_ki_pullin_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_FLL_KP_TRACK:        fll_kp_track_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_FLL_KI_TRACK:        fll_ki_track_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_DISC_GAIN:           disc_gain_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_LOCK_THRESHOLD:      lock_threshold_r <= pwdata[GAIN_VALUE_W-1:0];
-        SEL_LOCK_CFG:            lock_cfg_r <= pwdata;
-        SEL_FREQ_LOCK_THRESHOLD: freq_lock_threshold_r <= pwdata;
-        SEL_AGC_ENABLE:          agc_enable_r <= pwdata[NUM_CHANNELS-1:0];
-        SEL_AGC_SETPOINT:        agc_setpoint_r <= pwdata[AGC_SETPOINT_VALUE_W-1:0];
-        SEL_AGC_CFG:             agc_cfg_r <= pwdata[AGC_CFG_BLOCK_LOG2_W-1:0];
-        SEL_AGC_GAINS:           agc_gains_r <= pwdata;
-        SEL_AGC_SAT:             agc_sat_r <= pwdata;
-        SEL_AGC_LIMITS:          agc_limits_r <= pwdata;
+        SEL_IRQ_ENABLE:          irq_enable_r <= wdata_r[IRQ_W-1:0];
+        SEL_INTERVAL_N:          interval_n_r <= wdata_r[INTERVAL_N_VALUE_W-1:0];
+        SEL_DLL_KP:              dll_kp_r <= wdata_r[GAIN_VALUE_W-1:0];
+        SEL_DLL_KI:              dll_ki_r <= wdata_r[GAIN_VALUE_W-1:0];
+        SEL_FLL_KP_PULLIN:       fll_kp_pullin_r <= wdata_r[GAIN_VALUE_W-1:0];
+        SEL_FLL_KI_PULLIN:       fll_ki_pullin_r <= wdata_r[GAIN_VALUE_W-1:0];
+        SEL_FLL_KP_TRACK:        fll_kp_track_r <= wdata_r[GAIN_VALUE_W-1:0];
+        SEL_FLL_KI_TRACK:        fll_ki_track_r <= wdata_r[GAIN_VALUE_W-1:0];
+        SEL_DISC_GAIN:           disc_gain_r <= wdata_r[GAIN_VALUE_W-1:0];
+        SEL_LOCK_THRESHOLD:      lock_threshold_r <= wdata_r[GAIN_VALUE_W-1:0];
+        SEL_LOCK_CFG:            lock_cfg_r <= wdata_r;
+        SEL_FREQ_LOCK_THRESHOLD: freq_lock_threshold_r <= wdata_r;
+        SEL_AGC_ENABLE:          agc_enable_r <= wdata_r[NUM_CHANNELS-1:0];
+        SEL_AGC_SETPOINT:        agc_setpoint_r <= wdata_r[AGC_SETPOINT_VALUE_W-1:0];
+        SEL_AGC_CFG:             agc_cfg_r <= wdata_r[AGC_CFG_BLOCK_LOG2_W-1:0];
+        SEL_AGC_GAINS:           agc_gains_r <= wdata_r;
+        SEL_AGC_SAT:             agc_sat_r <= wdata_r;
+        SEL_AGC_LIMITS:          agc_limits_r <= wdata_r;
         SEL_ACQ_CFG: begin
-          acq_retries_r    <= pwdata[ACQ_CFG_RETRIES_LSB+:ACQ_CFG_RETRIES_W];
-          auto_reacquire_r <= pwdata[ACQ_CFG_AUTO_REACQUIRE_BIT];
+          acq_retries_r    <= wdata_r[ACQ_CFG_RETRIES_LSB+:ACQ_CFG_RETRIES_W];
+          auto_reacquire_r <= wdata_r[ACQ_CFG_AUTO_REACQUIRE_BIT];
         end
-        SEL_ACQ_THRESHOLD:       acq_threshold_r <= pwdata[ACQ_THRESHOLD_VALUE_W-1:0];
-        SEL_ACQ_TIMEOUT:         acq_timeout_r <= pwdata[ACQ_TIMEOUT_VALUE_W-1:0];
+        SEL_ACQ_THRESHOLD:       acq_threshold_r <= wdata_r[ACQ_THRESHOLD_VALUE_W-1:0];
+        SEL_ACQ_TIMEOUT:         acq_timeout_r <= wdata_r[ACQ_TIMEOUT_VALUE_W-1:0];
         default:                 ;
       endcase
     end
@@ -384,56 +431,56 @@ module glj_ctrl_regs
     field_mask = '0;
     case (sel_r)
       SEL_CH_POLY_I: begin
-        field_data.poly_i = pwdata[LFSR_W-1:0];
+        field_data.poly_i = wdata_r[LFSR_W-1:0];
         field_mask.poly_i = '1;
       end
       SEL_CH_POLY_Q: begin
-        field_data.poly_q = pwdata[LFSR_W-1:0];
+        field_data.poly_q = wdata_r[LFSR_W-1:0];
         field_mask.poly_q = '1;
       end
       SEL_CH_SEED_I: begin
-        field_data.seed_i = pwdata[LFSR_W-1:0];
+        field_data.seed_i = wdata_r[LFSR_W-1:0];
         field_mask.seed_i = '1;
       end
       SEL_CH_SEED_Q: begin
-        field_data.seed_q = pwdata[LFSR_W-1:0];
+        field_data.seed_q = wdata_r[LFSR_W-1:0];
         field_mask.seed_q = '1;
       end
       SEL_CH_CODE: begin
-        field_data.degree  = pwdata[CH_CODE_DEGREE_LSB+:CH_CODE_DEGREE_W];
-        field_data.spacing = pwdata[CH_CODE_SPACING_LSB+:CH_CODE_SPACING_W];
+        field_data.degree  = wdata_r[CH_CODE_DEGREE_LSB+:CH_CODE_DEGREE_W];
+        field_data.spacing = wdata_r[CH_CODE_SPACING_LSB+:CH_CODE_SPACING_W];
         field_mask.degree  = '1;
         field_mask.spacing = '1;
       end
       SEL_CH_PERIOD: begin
-        field_data.period = pwdata[CHIP_W-1:0];
+        field_data.period = wdata_r[CHIP_W-1:0];
         field_mask.period = '1;
       end
       SEL_CH_NCO_FREQ: begin
-        field_data.nco_freq = pwdata;
+        field_data.nco_freq = wdata_r;
         field_mask.nco_freq = '1;
       end
       SEL_CH_START_INDEX: begin
-        field_data.start_index = pwdata;
+        field_data.start_index = wdata_r;
         field_mask.start_index = '1;
       end
       SEL_CH_START_CHIP: begin
-        field_data.start_chip = pwdata[CHIP_W-1:0];
+        field_data.start_chip = wdata_r[CHIP_W-1:0];
         field_mask.start_chip = '1;
       end
       SEL_CH_START_FRAC: begin
-        field_data.start_frac = pwdata[PHASE_FRAC_W-1:0];
+        field_data.start_frac = wdata_r[PHASE_FRAC_W-1:0];
         field_mask.start_frac = '1;
       end
       SEL_CH_ACQ_WINDOW: begin
-        field_data.acq_window = pwdata[ACQ_WINDOW_W-1:0];
+        field_data.acq_window = wdata_r[ACQ_WINDOW_W-1:0];
         field_mask.acq_window = '1;
       end
       default: ;
     endcase
   end
 
-  assign cfg_wr.valid = apb_write && sel_channel_cfg(sel_r);
+  assign cfg_wr.valid = cfg_write;
   assign cfg_wr.ch    = ch_r;
   assign cfg_wr.data  = field_data;
   assign cfg_wr.mask  = cfg_written_r[ROW_W'(ch_r)] ? field_mask : '1;
@@ -590,8 +637,45 @@ module glj_ctrl_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(cfg_wr.valid && setup && (cfg_read || (table_wait && pwrite))));
 
+  // Completion predicted from the setup and wait clocks
+  a_complete_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) complete_r |-> (access && pready));
+
+  a_access_completes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && pready) |-> complete_r);
+
+  a_write_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      complete_r |-> ((pwrite == write_r) && (!write_r || (pwdata == wdata_r))));
+
+  a_due_on_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (reg_write_due_r || cfg_write_due_r || stop_due_r || start_at_due_r || start_acq_due_r) |->
+      complete_r);
+
+  a_one_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {reg_write_due_r, cfg_write_due_r, stop_due_r, start_at_due_r, start_acq_due_r}
+  ));
+
+  a_start_after_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_at_due_r || start_acq_due_r) |-> ($past(
+      wait_r
+  ) && !static_error_r));
+
+  a_strobes_from_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (apb_write || cfg_wr.valid || cmd_write) |-> (complete_r && !pslverr));
+
   c_pslverr :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) pslverr);
+
+  c_start_after_state_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_at_due_r || start_acq_due_r) && (access_state != $past(
+      access_state
+  )));
 
   c_gain_read_meets_write :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
