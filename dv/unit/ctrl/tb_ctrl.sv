@@ -1315,6 +1315,100 @@ module tb_ctrl #(
     write_reg(AGC_ENABLE, 0);
   endtask
 
+  // Reports of the command's channel on the wait clock of a START_AT and on
+  // the completion clock of a command. The state check takes the state of the
+  // completion clock, and only an accepted command wins over a report.
+  task automatic lock_at_access(int ch, int lock_gen, int seg_unit, int access_clock,
+                                bit completion);
+    repeat (access_clock + 1) @(negedge clk);
+    lock.valid      = 1'b1;
+    lock.ch         = CH_W'(ch);
+    lock.gen        = GEN_W'(lock_gen);
+    lock.loop_mode  = LOOP_TRACK;
+    lock.seg_unit   = UNIT_W'(seg_unit);
+    lock.code_lock  = 1'b0;
+    lock.freq_lock  = 1'b1;
+    lock.lock_count = '0;
+    #0.5;
+    result.check(psel && penable && (pready == completion), $sformatf(
+                 "lock report of channel %0d not on access clock %0d", ch, access_clock));
+    @(negedge clk);
+    lock.valid = 1'b0;
+  endtask
+
+  task automatic phase_command_races();
+    ChannelConfig cfg;
+    bit armed;
+    int ch;
+    int lost_gen;
+    int unsigned data;
+    cfg = new();
+    ch  = 1;
+
+    write_reg(ACQ_CFG, 32'h2);
+    void'(cfg.randomize());
+    program_channel(ch, cfg);
+
+    // Lock loss on the wait clock of START_AT, accepted from lost
+    start_channel(ch, cfg, armed);
+    begin_run(ch, cfg);
+    enter_track(ch, 3);
+    lost_gen = model_gen[ch];
+    fork
+      start_channel(ch, cfg, armed);
+      begin
+        lock_at_access(ch, lost_gen, 4, 1, 1'b0);
+        expected.push_back(event_record(ch, lost_gen, EV_LOST, 0, 4));
+        model_gen[ch]++;
+      end
+    join
+    result.check(model_gen[ch] == lost_gen + 2, "START_AT after a loss on the wait clock");
+    begin_run(ch, cfg);
+    enter_track(ch, 5);
+    drain_records("loss on the wait clock");
+
+    // Lock loss on the completion clock of START_AT, refused in track
+    lost_gen = model_gen[ch];
+    fork
+      command(ch, CMD_START_AT, 1'b1);
+      lock_at_access(ch, lost_gen, 6, 2, 1'b1);
+    join
+    expected.push_back(event_record(ch, lost_gen, EV_LOST, 0, 6));
+    model_gen[ch]++;
+    model_state[ch] = ST_LOST;
+    repeat (4) @(negedge clk);
+    check_status(ch, "START_AT against a loss on the completion clock");
+    drain_records("loss on the completion clock");
+
+    // Refused start on the wait clock of START_AT, accepted from idle
+    start_channel(ch, cfg, armed);
+    lost_gen = model_gen[ch];
+    fork
+      start_channel(ch, cfg, armed);
+      begin
+        @(negedge clk);
+        send_start_event(ch, lost_gen, 1'b1, cfg.start_index);
+        expected.push_back(event_record(ch, lost_gen, EV_REFUSED, cfg.start_index, 0));
+      end
+    join
+    result.check(model_gen[ch] == lost_gen + 1, "START_AT after a refusal on the wait clock");
+    read_reg(IRQ_RAW, data);
+    result.check(data[IRQ_BIT_REFUSED], "start-refused cause not raised on the wait clock");
+    write_reg(IRQ_STATUS, 32'hFF);
+
+    // STOP on the clock of a lock loss, the loss is dropped
+    begin_run(ch, cfg);
+    enter_track(ch, 7);
+    lost_gen = model_gen[ch];
+    fork
+      stop_channel(ch);
+      lock_at_access(ch, lost_gen, 8, 1, 1'b1);
+    join
+    read_reg(IRQ_RAW, data);
+    result.check(!data[IRQ_BIT_LOST], "lock-lost cause raised against a STOP");
+    drain_records("STOP against a loss");
+  endtask
+
   task automatic apply_reset();
     @(negedge clk);
     rst_n = 1'b0;
@@ -1404,6 +1498,7 @@ module tb_ctrl #(
       phase_acq_restarts();
       phase_acq_refused_handoff();
     end
+    phase_command_races();
 
     // Reset while a channel runs, then a start from the first clock
     void'(cfg.randomize());
