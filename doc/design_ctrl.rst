@@ -242,7 +242,11 @@ The rules below refine the interface where it leaves a choice.
 Each channel has a state, a 4-bit generation and the lock count of its last
 report. The transitions are listed in the following table. A command to a
 channel wins over a start event, lock report or interval result of the same
-channel on the same clock, which is then ignored.
+channel on the same clock, which is then ignored. Only a STOP can meet a
+report that would be used, because a start is accepted only in idle or lost
+and a refused STOP leaves the channel idle. The reports, and the acquisition
+results in ``glj_ctrl_acq``, are therefore masked by ``stop_due_r`` and the
+channel alone, without the state check.
 
 .. list-table:: State transitions
    :header-rows: 1

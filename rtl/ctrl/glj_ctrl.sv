@@ -82,7 +82,7 @@ module glj_ctrl
   // ==========================================================================
 
   logic                                           apb_write;
-  logic                                           cmd_write;
+  logic                                           stop_due;
   logic                                           start_accept;
   logic                                           start_acq_accept;
   logic                                           stop_accept;
@@ -125,7 +125,7 @@ module glj_ctrl
       .i_irq_raw       (irq_raw_r),
       .i_rec_dropped   (rec_dropped_r),
       .o_write         (apb_write),
-      .o_command       (cmd_write),
+      .o_stop_due      (stop_due),
       .o_start_at      (start_accept),
       .o_start_acq     (start_acq_accept),
       .o_stop          (stop_accept),
@@ -165,17 +165,21 @@ module glj_ctrl
   logic       interval_live;
 
   // A command to the same channel on the same clock wins over every report.
+  // Only a STOP can meet a live report, because an accepted start needs idle
+  // or lost, where no report is live, and a refused STOP leaves the channel
+  // idle. The due STOP masks the reports, so the state check of the command
+  // stays off the paths to the queue and the channel states.
   assign start_state = state_r[i_start_event.ch];
   assign start_live = i_start_event.valid && (i_start_event.gen == gen_r[i_start_event.ch]) &&
-      (start_state == STATE_STARTING) && !(cmd_write && (ch_r == i_start_event.ch));
+      (start_state == STATE_STARTING) && !(stop_due && (ch_r == i_start_event.ch));
   assign acq_start_live = i_start_event.valid && (i_start_event.gen == gen_r[i_start_event.ch]) &&
       (start_state == STATE_ACQUIRE) && !i_start_event.refused &&
-      !(cmd_write && (ch_r == i_start_event.ch));
+      !(stop_due && (ch_r == i_start_event.ch));
 
   assign lock_state = state_r[i_lock.ch];
   assign lock_live = i_lock.valid && (i_lock.gen == gen_r[i_lock.ch]) &&
       ((lock_state == STATE_PULLIN) || (lock_state == STATE_TRACK)) &&
-      !(cmd_write && (ch_r == i_lock.ch));
+      !(stop_due && (ch_r == i_lock.ch));
   assign lock_track = lock_live && (lock_state == STATE_PULLIN) &&
       (i_lock.lock_count >= lock_track_level);
   assign lock_lost = lock_live && !lock_track &&
@@ -183,7 +187,7 @@ module glj_ctrl
        ((lock_state == STATE_TRACK) && (i_lock.lock_count == '0)));
 
   assign interval_live = i_interval_valid && (i_interval.gen == gen_r[i_interval.ch]) &&
-      (state_r[i_interval.ch] == STATE_TRACK) && !(cmd_write && (ch_r == i_interval.ch));
+      (state_r[i_interval.ch] == STATE_TRACK) && !(stop_due && (ch_r == i_interval.ch));
 
   // ==========================================================================
   // Acquisition
@@ -219,7 +223,7 @@ module glj_ctrl
         .i_gen            (gen_r),
         .i_acquiring      (acquiring),
         .i_handoff_open   (handoff_r),
-        .i_command_valid  (cmd_write),
+        .i_command_valid  (stop_due),
         .i_command_ch     (ch_r),
         .i_start_valid    (acq_start_live),
         .i_start_ch       (i_start_event.ch),
@@ -642,6 +646,12 @@ module glj_ctrl
   a_no_table_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_table_error)
   else $error("loop table entry missing");
+
+  a_start_meets_no_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_accept || start_acq_accept) |->
+      !((start_live || acq_start_live) && (i_start_event.ch == ch_r)) &&
+      !(lock_live && (i_lock.ch == ch_r)) && !(interval_live && (i_interval.ch == ch_r)));
 
   a_one_command_per_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -33,7 +33,7 @@ module glj_ctrl_regs
     input  logic             [                  IRQ_W-1:0] i_irq_raw,
     input  logic             [             APB_DATA_W-1:0] i_rec_dropped,
     output logic                                           o_write,
-    output logic                                           o_command,
+    output logic                                           o_stop_due,
     output logic                                           o_start_at,
     output logic                                           o_start_acq,
     output logic                                           o_stop,
@@ -597,7 +597,7 @@ module glj_ctrl_regs
   assign o_irq_clear      = irq_clear;
 
   assign o_write          = apb_write;
-  assign o_command        = cmd_write;
+  assign o_stop_due       = stop_due_r;
   assign o_start_at       = start_accept;
   assign o_start_acq      = start_acq_accept;
   assign o_stop           = stop_accept;
