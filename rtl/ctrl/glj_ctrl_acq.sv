@@ -93,9 +93,35 @@ module glj_ctrl_acq
   logic                                      cmd_accept;
   logic                                      fetch_ready;
 
+  // The start event is registered on entry, so that the channel state
+  // look-up in glj_ctrl and the queue update fall on separate clocks. A STOP
+  // of the channel on the clock after its start event drops the start, as
+  // it would have removed the queued channel.
+  logic                                      start_valid_r;
+  logic                  [         CH_W-1:0] start_ch_r;
+  logic                  [      INDEX_W-1:0] start_index_r;
+  logic                                      start_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_valid_r <= 1'b0;
+    end else begin
+      start_valid_r <= i_start_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start_valid) begin
+      start_ch_r    <= i_start_ch;
+      start_index_r <= i_start_index;
+    end
+  end
+
+  assign start_valid = start_valid_r && !(i_command_valid && (i_command_ch == start_ch_r));
+
   // A retry waits for a clock without a start.
-  assign push_valid = i_start_valid || retry_pending_r;
-  assign push_ch = i_start_valid ? i_start_ch : retry_ch_r;
+  assign push_valid = start_valid || retry_pending_r;
+  assign push_ch = start_valid ? start_ch_r : retry_ch_r;
   assign active = MAX_CHANNELS'(i_acquiring);
   assign queue_push = push_valid && queue_takes(marks_r, push_ch, queue_pop, queue_head);
 
@@ -104,7 +130,7 @@ module glj_ctrl_acq
       retry_pending_r <= 1'b0;
     end else if (result_live && !i_result.detected && result_retry) begin
       retry_pending_r <= 1'b1;
-    end else if (!i_start_valid) begin
+    end else if (!start_valid) begin
       retry_pending_r <= 1'b0;
     end
   end
@@ -153,7 +179,7 @@ module glj_ctrl_acq
 
   // Both tables are read ahead at the queue head, or at the channel being
   // queued while the queue is empty. The state table is written by the
-  // start event (whole row) and by a retry (attempt only) when it joins the
+  // registered start event (whole row) and by a retry (attempt only) when it joins the
   // queue. A state write to the row being read is merged into the read data
   // on the next clock, so a command can issue on the clock after its start
   // event. A configuration write to the row being read costs one clock.
@@ -176,9 +202,9 @@ module glj_ctrl_acq
   always_comb begin
     state_wr_data = '0;
     state_wr_mask = '0;
-    if (i_start_valid) begin
-      state_wr_ch               = i_start_ch;
-      state_wr_data.start_index = i_start_index;
+    if (start_valid) begin
+      state_wr_ch               = start_ch_r;
+      state_wr_data.start_index = start_index_r;
       state_wr_mask             = '1;
     end else begin
       state_wr_ch           = retry_ch_r;
@@ -187,7 +213,7 @@ module glj_ctrl_acq
     end
   end
 
-  assign state_wr_en = i_start_valid || retry_pending_r;
+  assign state_wr_en = start_valid || retry_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
