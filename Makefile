@@ -35,6 +35,8 @@ help:
 	@echo "make mutants-eqy   eqy proofs of the mutants judged equivalent"
 	@echo "make pnr           OpenROAD layout of each unit through detailed route, then its table"
 	@echo "make pnr-report-check  cases of the layout report reader"
+	@echo "make chan-state    per-channel flops against the reset state table"
+	@echo "make chan-state-check  cases of the channel state check"
 	@echo "make ci            lint, test, coverage, elab, pnr-report-check, formal, xstart and mutants"
 
 ci:
@@ -49,6 +51,7 @@ ci:
 
 clean:
 	rm -rf build/lint build/test build/coverage build/elab build/synth build/formal build/mutants
+	rm -rf build/chan_state
 
 # ============================================================================
 # Lint
@@ -166,6 +169,23 @@ $(foreach build,$(BUILDS),$(eval $(call elab_rules,$(build))))
 
 elab:
 	@$(MAKE) --no-print-directory $(addprefix elab-,$(BUILDS))
+
+# ============================================================================
+# Channel state check
+# ============================================================================
+
+CHAN_STATE_ROOT := build/chan_state
+
+.PHONY: chan-state chan-state-check
+
+# Per-channel flops of every shipped build against dv/chan_state
+chan-state:
+	@python3 scripts/chan_state.py --flist $(TOP_FLIST) --top $(TOP) --work $(CHAN_STATE_ROOT) \
+	  $(foreach build,$(BUILDS),--build "$(build)=$(BUILD_PARAMS_$(build))")
+
+# The check against good and broken cases
+chan-state-check:
+	@python3 dv/chan_state/chan_state_check.py
 
 # ============================================================================
 # Synthesis and floorplan
