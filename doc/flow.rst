@@ -318,3 +318,56 @@ the same timing at the ports and sustain one push and one pop per clock.
 ``glj_mult`` registers its operands and then its product. ``o_p`` holds the
 full ``A_W + B_W`` bit product of the operands presented two clocks earlier,
 signed when ``SIGNED`` is 1. It has no reset.
+
+8. Channel state check
+======================
+
+Section 1 of the interface specification lists, in its table of per-channel
+state that is reset, the only per-channel state held in flip-flops. Every
+other per-channel value must sit in a RAM wrapper. ``make chan-state`` checks
+this for both shipped builds with ``scripts/chan_state.py``, which runs
+``scripts/chan_state.tcl`` in Yosys.
+
+Each build is elaborated three times with ``read_slang``, ``SYNTHESIS``
+defined and behavioural RAMs: at the shipped 32 channels and at 16 and 8,
+where a copy of ``glj_pkg`` also sets ``MAX_CHANNELS`` and ``CH_W`` to the
+smaller count. After ``proc``, ``flatten`` and ``memory_collect``, the flops
+and writable arrays outside ``glj_ram_1r1w``, ``glj_ram_1p`` and
+``glj_ram_hold`` are counted per register. A register is named by its
+flattened path with array and generate indexes removed. Over the three
+counts N a register holds c + k N + m log2(N) bits, where m covers channel
+numbers, and it is per-channel state when k is at least 1. A writable array
+of 32 rows outside the wrappers is always per-channel state. Constant tables
+are left out. Storage sized by a literal channel count instead of
+``NUM_CHANNELS``, ``MAX_CHANNELS`` or ``CH_W`` does not scale and is not
+found.
+
+Every per-channel register must match a line of ``dv/chan_state/allowed.tsv``
+or of ``dv/chan_state/unlisted.tsv``. A line gives an instance pattern, a
+register pattern, the unit cell of the specification table and a
+description. The second file holds per-channel state that the table does not
+list, each entry with a note, until the table lists it or the design drops
+it. It holds the marks of the acquisition queue and the entries of the start
+and acquisition queues. The check prints one line per register with its
+build, unit, name, bits at 32 channels, bits per channel and row of the
+table. It fails on the conditions below.
+
+* A per-channel register is in neither file.
+* An entry matches no register in any build, or names no row of the table.
+* A line of either file or of the storage that Yosys writes cannot be parsed.
+* An elaboration fails, writes no storage file or has no RAM wrapper of the
+  channel count, or ``glj_pkg`` has no single definition of ``MAX_CHANNELS``
+  and ``CH_W``.
+
+``make chan-state-check`` runs the check on the unchanged default build,
+which must pass, and on broken cases, each of which must fail with its own
+message. Three cases insert a reset flop array, flags sized by
+``MAX_CHANNELS`` and an array without reset from ``dv/tests/cases/chan_state``
+into a copy of ``glj_head``. The others drop an allowlist entry, add a stale
+entry, a row outside the table or a short line, break the RTL or the
+package, hide Yosys or replace it with one that writes nothing, and give the
+reader storage files that are cut short, hold an unknown line or cell or no
+cell at all.
+
+The six elaborations of ``make chan-state`` take about 30 s and 0.3 GB, and
+``make chan-state-check`` takes about 100 s.

@@ -589,6 +589,13 @@ The tests below run in ``make test`` on seed 1. Every test uses
        start off the code are each lost on the report of segment 0. With
        ``LOCK_TRACK`` = 1 a strong pilot tracks on that report and a weak
        one is lost there.
+   * - ``make chan-state``
+     - default and ACQ_EN = 0, FLL_EN = 0
+     - Structural check, run apart from ``make test``. No flop or writable
+       array outside the RAM wrappers holds per-channel state that the
+       specification's table of reset state does not list, except the
+       entries of ``dv/chan_state/unlisted.tsv`` (build flow document,
+       section 8).
 
 5. Model self-test
 ==================
