@@ -37,13 +37,15 @@ help:
 	@echo "make pnr-report-check  cases of the layout report reader"
 	@echo "make chan-state    per-channel flops against the reset state table"
 	@echo "make chan-state-check  cases of the channel state check"
-	@echo "make ci            lint, test, coverage, elab, pnr-report-check, formal, xstart and mutants"
+	@echo "make ci            lint, test, coverage, elab, chan-state(-check), pnr-report-check, formal, xstart and mutants"
 
 ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) coverage
 	$(MAKE) elab
+	$(MAKE) chan-state
+	$(MAKE) chan-state-check
 	$(MAKE) pnr-report-check
 	$(MAKE) formal
 	$(MAKE) xstart

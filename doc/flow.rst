@@ -39,6 +39,15 @@ The targets and their pass criteria are listed in the following table.
      - Yosys with ``read_slang``
      - No latch, logic loop, multiply driven net, undriven net, initial
        value or oversized writable array is found in ``glj_top``
+   * - ``make chan-state``
+     - Yosys with ``read_slang``, Python
+     - Every flip-flop register that grows with the channel count, in both
+       builds, is a row of the reset state table of the interface
+       specification, section 1 (section 8)
+   * - ``make chan-state-check``
+     - Python
+     - The channel state check passes on the design and fails on each
+       broken case of dv/tests/cases/chan_state
    * - ``make pnr-report-check``
      - Python
      - The layout report reader accepts a good report and fails on each
@@ -70,7 +79,8 @@ The targets and their pass criteria are listed in the following table.
        ``make pnr-report`` reads every report
    * - ``make ci``
      - All of the above but ``mutants-eqy``, synthesis and layout
-     - ``lint``, ``test``, ``coverage``, ``elab``, ``pnr-report-check``,
+     - ``lint``, ``test``, ``coverage``, ``elab``, ``chan-state``,
+       ``chan-state-check``, ``pnr-report-check``,
        ``formal``, ``xstart`` and ``mutants`` pass, run in that order
 
 Continuous integration runs ``bash .ci/run``, which installs what is missing
@@ -347,8 +357,9 @@ or of ``dv/chan_state/unlisted.tsv``. A line gives an instance pattern, a
 register pattern, the unit cell of the specification table and a
 description. The second file holds per-channel state that the table does not
 list, each entry with a note, until the table lists it or the design drops
-it. It holds the marks of the acquisition queue and the entries of the start
-and acquisition queues. The check prints one line per register with its
+it, and is empty. The entries of the start and acquisition queues, which the
+specification places in flip-flops without reset below its table, are lines
+of the first file. The check prints one line per register with its
 build, unit, name, bits at 32 channels, bits per channel and row of the
 table. It fails on the conditions below.
 

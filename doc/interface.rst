@@ -43,8 +43,8 @@ unknown value reaches a record, a gain word or PRDATA.
      - 0, off, 0, not armed
    * - ``glj_ctrl``
      - Channel state, generation, lock count, AGC enable, pending stop,
-       handoff and re-acquisition flags, start queue marks, acquisition
-       search flag, configuration and gain written flags
+       handoff and re-acquisition flags, start and acquisition queue marks,
+       acquisition search flag, configuration and gain written flags
      - Idle, 0, 0, disabled, clear
    * - ``glj_agc``
      - Run flag, realignment pending flag, run epoch, pending gain word
@@ -57,6 +57,10 @@ unknown value reaches a record, a gain word or PRDATA.
    * - ``glj_freq``
      - Written flags of the segment state table
      - Clear
+
+The start queue and the acquisition queue of ``glj_ctrl`` each hold up to 32
+channel numbers in flip-flops. Their entries are not reset, because an entry
+is read only after a push has written it and the queue counts are reset.
 
 The parameters of ``glj_top`` are listed below. The shipped builds are the
 default build and the build with ``ACQ_EN = 0`` and ``FLL_EN = 0``.

@@ -127,6 +127,8 @@ calls its targets in the order of the first table.
 | `make test` | Unit and top-level tests on fixed seeds, assertions on, random initial state, with line and cover-property coverage |
 | `make coverage` | Merge of the coverage of `make test`, lines and branches per unit and the test plan's cover points |
 | `make elab` | Yosys checks for latches, loops, undriven and multiply driven nets, both builds with and without macros |
+| `make chan-state` | Flip-flop state per channel in both builds, against the reset state table of the interface specification, section 1 |
+| `make chan-state-check` | The channel state check against the design and each kind of broken case |
 | `make pnr-report-check` | The layout report reader against a good report and each kind of broken one |
 | `make formal` | SymbiYosys proofs of the FIFO, the head, the jump arbiter and the record path, channel order at the record port included (doc/formal.rst) |
 | `make xstart` | glj_top from unknown state through reset, the Yosys netlist in Icarus |
