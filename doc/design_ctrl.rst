@@ -423,13 +423,23 @@ every jump. Queued commands of other channels add their own load times.
 ---------------
 
 ``glj_ctrl_acq`` keeps, per channel, the start index S_A from the
-acquisition's start event and the attempt number in its state table. A
-channel joins its queue on that start event and again on a retry. The start
-event writes the whole row with attempt 0. A retry writes the attempt alone
-when the channel joins the queue. The queue works like the start
-queue: each channel at most once, void entries dropped at the head. A retry
-that meets a start event on the same clock waits for the next clock without
-one.
+acquisition's start event and the attempt number in its state table. The
+start event that ``glj_ctrl`` finds live is registered on entry
+(``start_valid_r``, ``start_ch_r``, ``start_index_r``), so the channel
+look-up and the queue update fall on separate clocks. The channel joins its
+queue from this register on the next clock, and again on a retry. The
+registered start writes the whole row with attempt 0. A retry writes the
+attempt alone when the channel joins the queue. The queue works like the
+start queue: each channel at most once, void entries dropped at the head. A
+retry that meets a registered start on the same clock waits for the next
+clock without one.
+
+A STOP of the channel that completes on the clock after the start event
+drops the registered start, so the channel never joins the acquisition
+queue. A STOP on the clock of the event masks the event itself (section
+2.3). The started record is queued on the clock of the event, and a STOP
+that completes before the record has left drops it by the generation check
+of section 2.6.
 
 The head of the queue becomes a registered ``glj_acq_cmd_t`` built from the
 acquisition configuration table and the state table, both read one clock
@@ -602,8 +612,8 @@ The hazards between a write and a read of one row are handled as follows.
      - The fetch is discarded and repeated
    * - Acquisition state table
      - The write is merged into the read data by its mask on the next clock
-       (distance 0), so a command can issue on the clock after the start
-       event
+       (distance 0), so a command can issue on the clock after the
+       registered start
    * - Check table
      - Cannot occur, the check reads only without a write in progress
 
@@ -612,7 +622,8 @@ table, that the loader row is never written during a load, that every issue
 uses a row fetched for its channel, and that every live acquisition result
 belongs to the one search in flight. Cover properties record the merged
 state reads for a start and a retry, discarded fetches, the handoff fetched
-ahead of its offer and a gain read on the clock of a gain write.
+ahead of its offer, a gain read on the clock of a gain write and a
+registered start dropped by a STOP.
 
 3. Top level
 ============
@@ -680,8 +691,11 @@ written from the interface and run with assertions on.
        and after a lock loss, no re-acquisition once the configuration is
        invalid, queue order with retries at the tail, STOP of a
        queued channel, under capture, in search with a crossing result and
-       during the handoff arithmetic, sixteen quick restarts with stale
-       results of every generation, a refused handoff.
+       during the handoff arithmetic, STOP completing one, two and three
+       clocks after the started event (started record optional, nothing of
+       the run after the stopped record, no search left, a later START_ACQ
+       searched), sixteen quick restarts with stale results of every
+       generation, a refused handoff.
    * - ``ctrl_acq0``
      - The same test in the build without acquisition, where START_ACQ is
        refused and the acquisition phases are left out.

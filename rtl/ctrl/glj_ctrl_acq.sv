@@ -179,10 +179,11 @@ module glj_ctrl_acq
 
   // Both tables are read ahead at the queue head, or at the channel being
   // queued while the queue is empty. The state table is written by the
-  // registered start event (whole row) and by a retry (attempt only) when it joins the
-  // queue. A state write to the row being read is merged into the read data
-  // on the next clock, so a command can issue on the clock after its start
-  // event. A configuration write to the row being read costs one clock.
+  // registered start (whole row) and by a retry (attempt only) when it joins
+  // the queue. A state write to the row being read is merged into the read
+  // data on the next clock, so a command can issue on the clock after the
+  // registered start. A configuration write to the row being read costs one
+  // clock.
   glj_ctrl_acq_cfg_t              cfg;
   glj_ctrl_acq_state_t            state_rd_data;
   glj_ctrl_acq_state_t            state;
@@ -506,6 +507,14 @@ module glj_ctrl_acq
   a_result_of_last_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       result_live |-> (searching_r == (NUM_CHANNELS'(1) << result_ch)));
+
+  // Early in a run only a STOP leaves acquire, and one that completes with
+  // the registered start changes the state on the next clock.
+  a_start_in_acquire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_valid_r |-> i_acquiring[start_ch_r]);
+
+  c_start_dropped_by_stop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start_valid_r && !start_valid);
 
   a_issue_on_fetched_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1495,6 +1495,7 @@ module tb_ctrl #(
       phase_acq_retry();
       phase_acq_queue();
       phase_acq_stop();
+      phase_acq_stop_after_start();
       phase_acq_restarts();
       phase_acq_refused_handoff();
     end

@@ -844,6 +844,100 @@ task automatic phase_acq_stop();
   program_acq_globals(4818, 32'h2940, 32'hFFFF, 2, 1'b0);
 endtask
 
+// STOP completing one, two and three clocks after the started event of a
+// START_ACQ. The started record may still be in the block when the STOP
+// arrives and then be dropped by its generation (interface section 5.4), so
+// it is optional, but nothing of the run follows the stopped record. The
+// channel is idle, and any search it was given ends with the STOP. A later
+// START_ACQ of the channel is searched as usual.
+task automatic phase_acq_stop_after_start();
+  ChannelConfig cfg;
+  int ch;
+  int from;
+  int sent_before;
+  int aborted_before;
+  int aborted_now;
+  int commands;
+  int arms_before;
+  int started_seen;
+  bit armed;
+  int unsigned s_start;
+  int unsigned data;
+  record_t started;
+
+  ch = 3 % NUM_CHANNELS;
+  started_seen = 0;
+  cfg = new();
+  void'(cfg.randomize());
+  program_channel(ch, cfg);
+  program_acq_globals(4818, 32'h2940, 32'hFFFF, 0, 1'b0);
+  write_reg(IRQ_STATUS, 32'hFF);
+
+  for (int distance = 1; distance <= 3; distance++) begin
+    acq_model.plans[ch].push_back(make_plan(1'b1, 1'b0, 40));
+    from = acq_model.log.size();
+    sent_before = acq_model.sent.size();
+    aborted_before = acq_model.aborted.size();
+    arms_before = arm_log.size();
+    s_start = $urandom();
+    pipe_written[ch] = 0;
+    command(ch, CMD_START_ACQ);
+    model_gen[ch]++;
+    model_state[ch] = ST_ACQUIRE;
+    wait_clocks_until_arm(ch, arms_before, armed);
+    result.check(armed, $sformatf("stop %0d after start: never armed", distance));
+    started = event_record(ch, model_gen[ch], EV_STARTED, s_start, 0);
+
+    // The event is sampled on the first edge after the fork, and a STOP
+    // whose setup is on that edge completes on the next.
+    fork
+      send_start_event(ch, model_gen[ch], 1'b0, s_start);
+      begin
+        repeat (distance - 1) @(negedge clk);
+        stop_channel(ch);
+      end
+    join
+
+    repeat (200) @(negedge clk);
+    aborted_now = 0;
+    for (int slot = aborted_before; slot < acq_model.aborted.size(); slot++) begin
+      if (acq_model.aborted[slot] == ch) begin
+        aborted_now++;
+      end
+    end
+    commands = commands_of(ch, from);
+    result.check(
+        commands == aborted_now, $sformatf(
+        "stop %0d after start: %0d commands, %0d ended by the STOP", distance, commands, aborted_now
+        ));
+    result.check(acq_model.sent.size() == sent_before, $sformatf(
+                 "stop %0d after start: search result of a stopped channel", distance));
+    result.check(arm_log.size() == arms_before + 1, $sformatf(
+                 "stop %0d after start: handoff armed", distance));
+    check_status(ch, $sformatf("stop %0d after start", distance));
+    if (received.size() != 0 && received[0].ch == ch && received[0].words == 1 &&
+        received[0].word[0] == started.word[0]) begin
+      void'(received.pop_front());
+      started_seen++;
+    end
+    drain_records($sformatf("stop %0d after start", distance));
+    acq_model.plans[ch].delete();
+
+    // The channel starts again and reaches the engine
+    acq_model.plans[ch].push_back(make_plan(1'b0, 1'b0, 100000));
+    from = acq_model.log.size();
+    s_start = $urandom();
+    acq_start(ch, cfg, s_start);
+    expect_command(ch, cfg, s_start, from);
+    stop_channel(ch);
+    drain_records($sformatf("restart after stop %0d after start", distance));
+  end
+  read_reg(IRQ_RAW, data);
+  result.check(data[7:5] == 0, $sformatf("stops after start raised causes %h", data));
+  $display("stops after a started event: %0d of 3 started records kept", started_seen);
+  program_acq_globals(4818, 32'h2940, 32'hFFFF, 2, 1'b0);
+endtask
+
 // Sixteen quick restarts wrap the generation, and no stale result of an
 // earlier run passes, whatever its generation. Another channel holds the
 // engine, so each run waits in the queue, and a stale result that carries
