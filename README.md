@@ -13,9 +13,11 @@ code phase of the pilot, its carrier frequency by phase-slope regression over
 up to 150 segments of 256 chips, and its level, and it closes an AGC loop in
 1/64 dB steps through the channelizer that feeds it. All 32 channels share one
 input stream at up to one sample per clock at 384 MHz. The block is written in
-SystemVerilog for the ASAP7 flow. This is release 1.0 of the block. The
-tracking-only build meets the 384 MHz clock in synthesis; the default build
-does not yet, by one path in glj_ctrl (see Known issues).
+SystemVerilog for the ASAP7 flow. This is release 1.0 of the block. In the
+last synthesis runs the tracking-only build met the 384 MHz clock and the
+default build missed it by one APB path in glj_ctrl. That path has since
+been moved onto registers, and neither build has been synthesized again
+(see Known issues).
 
 ## Block diagram
 
@@ -158,7 +160,7 @@ The other targets are listed below. They are not part of `make ci`.
 | `make uc3_long` | Use case 3 over 1,000 trials and searches on seed 2 |
 | `make acq_theory` | Threshold, losses and detection probability of the specified acquisition |
 | `make acq_mc` | NumPy Monte Carlo of the specified acquisition, compared with the uc3 runs on disk |
-| `make clean` | Removes the outputs of lint, test, coverage, elaboration, synthesis, formal and mutant runs |
+| `make clean` | Removes the outputs of lint, test, coverage, elaboration, the channel state check, synthesis, formal and mutant runs |
 
 The accuracy and acquisition runs are described in doc/results.rst.
 Tests listed in `dv/known_failures.txt` are reported as known issues and do
@@ -215,9 +217,12 @@ floorplan step of `make synth-default` was stopped in its timing repair,
 after 500 iterations at −198.5 ps, so the default build's figures come from
 the same report script (scripts/synth_report.tcl) run on the synthesis
 result before floorplan, with wire-load models and no buffering. Both runs
-predate two small changes: the lock-flag write mask of
-glj_freq_seg_state (one gate on a mask bit) and the CELLS parameter of
-glj_acq_corr (no change at its shipped value).
+predate the lock-flag write mask of glj_freq_seg_state (one gate on a mask
+bit), the CELLS parameter of glj_acq_corr (no change at its shipped value)
+and the registered command path of glj_ctrl. The last one adds the
+completion registers of glj_ctrl_regs and the start register of
+glj_ctrl_acq (doc/design_ctrl.rst, sections 2.2 and 2.5), so the glj_ctrl
+rows below no longer describe the current RTL.
 
 The table below splits both builds of this design by unit (slow corner,
 data pins only, slack in ps of paths into and out of each unit) and gives
@@ -237,15 +242,17 @@ out. The previous design's flops per unit were not reported.
 | glj_nco | 40,600, 3,669, 2 | 1,287 / 1,287 | 40,336, 3,598, 2 | 1,287 / 1,287 | 50,796 | 51,094 |
 | glj_track | 9,862, 2,171, 12 | 1,616 / 1,616 | 10,375, 2,170, 12 | 1,616 / 1,616 | 58,681 | 58,424 |
 
-In the default build the worst path runs from the APB write strobe through
+In the default build the worst path ran from the APB write strobe through
 the command decode of glj_ctrl to the channel queue of its acquisition
 control. The worst path out of glj_head (−388 ps) ends in another unit and has not
 been traced.
-In the ACQ_EN=0 FLL_EN=0 build the worst path into glj_ctrl runs from the
-APB write strobe to a record event queue. Elsewhere the worst paths run into
-glj_freq from glj_ctrl's configuration write to a table's write enable, into
-glj_agc to the loop table's write mask, and into glj_interp and glj_nco from
-a multiplier's input register to its product register.
+In the ACQ_EN=0 FLL_EN=0 build the worst path into glj_ctrl ran from the
+APB write strobe to a record event queue. Neither path exists in the
+current RTL, where no APB input reaches the queues of glj_ctrl. Elsewhere
+the worst paths run into glj_freq from glj_ctrl's configuration write to a
+table's write enable, into glj_agc to the loop table's write mask, and into
+glj_interp and glj_nco from a multiplier's input register to its product
+register.
 
 Each unit below 60,000 cells can be laid out alone. glj_acq (its
 correlator bank is 159,303 cells), glj_interp (the half-band filter is
@@ -326,19 +333,23 @@ are listed in `dv/known_failures.txt`.
 - The record path is proven with source queues of one record for framing,
   order and channel order at the port, because the solver does not decide
   queues of two since the order queue was added.
-- `make synth-default` misses 2.604 ns in glj_ctrl: −1,141 ps after
+- `make synth-default` missed 2.604 ns in glj_ctrl: −1,141 ps after
   synthesis and −198.5 ps after 500 iterations of the floorplan's timing
   repair, which was then stopped (1,610 failing endpoints, all in the channel
-  queue of the acquisition control). An APB write of START_ACQ is decoded
+  queue of the acquisition control). An APB write of START_ACQ was decoded
   from `pwrite` and the address on its completing clock, and the decode
-  drives the queue's push and write enables in the same clock through a net
-  of 38 loads that is not yet buffered before placement. glj_ctrl_acq alone
-  meets timing (+486 ps). The fix is to decode the command on the START
-  wait clock that the specification already gives (interface section 9.2)
-  and act from registers on the completing clock. It has not been made in
-  this release, and the default build has not been synthesized again. A
-  path out of glj_head at −388 ps has not been traced. The ACQ_EN=0 FLL_EN=0
-  build has no acquisition control and meets the clock (+688 ps).
+  drove the queue's push and write enables in the same clock through a net
+  of 38 loads that was not buffered before placement. glj_ctrl_acq alone
+  met timing (+486 ps). The command path has since been changed. START_AT
+  and START_ACQ are decided on the wait clock that the specification gives
+  them (interface section 9.2), every effect of an access is formed from
+  registers on the completing clock, reports are masked by the registered
+  STOP alone, and glj_ctrl_acq registers the start event before its queue
+  (doc/design_ctrl.rst, sections 2.2, 2.3 and 2.5). The default build has
+  not been synthesized again, so the figures above predate the change and
+  it is not yet known whether the build now meets the clock. A path out of
+  glj_head at −388 ps has not been traced. The ACQ_EN=0 FLL_EN=0 build has
+  no acquisition control and met the clock (+688 ps) before the change.
 - Layout: only head, track and agc have been laid out (`make pnr-head`,
   `make pnr-track`, `make pnr-agc`). Detailed route took about an hour per
   10,000 cells on the shared machine, and the other layout units of
