@@ -137,8 +137,9 @@ The control block is split into five modules, listed below.
 
 Per-channel configuration and acquisition state are held in RAM tables
 behind ``glj_ram_1r1w`` (section 2.8). Flops are kept only for the state that
-must be reset: the channel state, the generation, the lock count, the start
-and acquisition queues and the written flags of the tables.
+must be reset, such as the channel state, the generation, the lock count, the
+marks of the start and acquisition queues and the written flags of the
+tables, and for the entries of the two queues, which are not reset.
 
 2.2 APB access
 --------------
@@ -202,7 +203,8 @@ runs from an APB input to them, and a START_ACQ reaches the queue of
 ``glj_ctrl_acq`` from flops. The APB inputs drive only the setup decode, the
 table reads issued on the setup clock and the write test of re-acquisition
 (section 2.3). On the completing clock they are compared with the registers
-by assertions.
+by assertions. A cover property (``c_start_after_state_change``) records a
+START_AT or START_ACQ whose channel was moved by a report on the wait clock.
 
 A refused write has no effect. A write reaches the tables on its completing
 clock, and the next access cannot read before the clock after, so APB always
@@ -270,7 +272,7 @@ channel alone, without the state check.
      - Start event
      - Acquire
      - Same
-     - Started record, channel joins the acquisition queue
+     - Started record, channel joins the acquisition queue on the next clock
    * - Acquire
      - Result, detected
      - Starting
@@ -331,13 +333,12 @@ that was sent for the channel. Everything else is dropped silently.
 A channel that enters lost while AUTO_REACQUIRE is set is marked for
 re-acquisition. The row of the lowest marked channel is read from the check
 table on one clock, its configuration is checked into a register on the next,
-and on the third the channel is started as by START_ACQ. The read and the
-check are taken only on clocks with no write access in progress (``psel``
-and ``pwrite`` not both high), because a write that completes on any of the three clocks
-would make the loaded configuration differ from the checked one. The check
-table reads on every clock on which a channel is marked, and only the read of
-a clock without a write in progress is checked. The APB inputs then drive two
-flops here and not the read enable of the table. An access
+and on the third the channel is started as by START_ACQ. The read is used, and
+the check is taken, only on clocks with no write access in progress (``psel``
+and ``pwrite`` not both high), because a write that completes on any of the
+three clocks would make the loaded configuration differ from the checked one.
+The check table reads on every clock on which a channel is marked, so the
+APB inputs drive two flops here and not the read enable of the table. An access
 with at most one wait state that completes on the start clock is in progress
 on the check clock, so the start clock never completes a write and the start
 channel is selected from flops alone. A channel whose configuration is no
@@ -455,7 +456,7 @@ The period, window and attempt of the command are registered when
 ``glj_acq`` takes it. One search runs at a time, so they serve the result of
 that search, and the result needs no table read. A result is used when its
 channel is in acquire with the same generation, has a command outstanding and
-has no command written on the same clock. Every
+has no STOP due on the same clock (``stop_due_r``). Every
 such result produces an acquisition record. The record of a final failed
 attempt is marked as ending its run, so it passes the generation check after
 the loss has changed the generation.
@@ -580,7 +581,7 @@ tiles in both builds.
      - 174
      - 4
    * - ``glj_ctrl_acq.u_state_table``
-     - Start event (row) or retry (attempt), start first
+     - Registered start (row) or retry (attempt), start first
      - Command builder, clock before the head issue
      - S_A, attempt
      - 36
@@ -615,12 +616,14 @@ The hazards between a write and a read of one row are handled as follows.
        (distance 0), so a command can issue on the clock after the
        registered start
    * - Check table
-     - Cannot occur, the check reads only without a write in progress
+     - The read is not used, because the check takes only the read of a
+       clock without a write in progress
 
-Assertions check that no configuration write meets a read of the check or APB
-table, that the loader row is never written during a load, that every issue
-uses a row fetched for its channel, and that every live acquisition result
-belongs to the one search in flight. Cover properties record the merged
+Assertions check that no configuration write meets a read of the APB table or
+a read that the check uses, that the loader row is never written during a
+load, that every issue uses a row fetched for its channel, that every live
+acquisition result belongs to the one search in flight and that a registered
+start finds its channel in acquire. Cover properties record the merged
 state reads for a start and a retry, discarded fetches, the handoff fetched
 ahead of its offer, a gain read on the clock of a gain write and a
 registered start dropped by a STOP.
@@ -648,7 +651,7 @@ asks once per batch, so a handoff jump waits for at most one replica jump.
 4. Verification
 ===============
 
-The unit tests are listed below. Both are self-checking against models
+The unit tests are listed below. All are self-checking against models
 written from the interface and run with assertions on.
 
 .. list-table:: Unit tests
@@ -677,10 +680,12 @@ written from the interface and run with assertions on.
        with drop counting, interrupt masking and clear against a new event,
        reset in a run. Every access checks its wait states against interface
        section 9.2, and a gain word is written one clock before, on and one
-       clock after the setup clock of a CH_AGC_GAIN read. A lock loss or a
-       start refusal of the channel on the wait clock of START_AT (accepted),
-       a lock loss on its completing clock (refused, loss kept) and a lock
-       loss on the completing clock of STOP (loss dropped). ``ctrl`` uses 8 channels and ``ctrl_32`` the full 32.
+       clock after the setup clock of a CH_AGC_GAIN read. Reports of the
+       command's channel meet its access: a lock loss and a start refusal on
+       the wait clock of START_AT (start accepted), a lock loss on its
+       completing clock (start refused, loss kept) and a lock loss on the
+       completing clock of STOP (loss dropped). ``ctrl`` uses 8 channels and
+       ``ctrl_32`` the full 32.
    * - ``ctrl``, ``ctrl_32`` (acquisition)
      - A ``glj_acq`` model answers commands with planned results. START_ACQ
        arm and pipeline copy, every command field, the shift at setpoints on
