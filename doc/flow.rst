@@ -90,7 +90,8 @@ Single steps have targets of their own: ``make test-<test>`` runs one test,
 ``acq0_fll0``), ``make pnr-<unit>`` one layout unit and ``make
 formal-channel-order`` the channel order proof of the record path alone.
 ``make help`` prints the main targets and ``make clean`` removes the outputs
-of lint, test, coverage, elaboration, synthesis, formal and mutant runs.
+of lint, test, coverage, elaboration, the channel state check, synthesis,
+formal and mutant runs.
 The accuracy and acquisition runs are described in the measured accuracy
 document.
 
@@ -332,11 +333,11 @@ signed when ``SIGNED`` is 1. It has no reset.
 8. Channel state check
 ======================
 
-Section 1 of the interface specification lists, in its table of per-channel
-state that is reset, the only per-channel state held in flip-flops. Every
-other per-channel value must sit in a RAM wrapper. ``make chan-state`` checks
-this for both shipped builds with ``scripts/chan_state.py``, which runs
-``scripts/chan_state.tcl`` in Yosys.
+Section 1 of the interface specification lists the only per-channel state
+held in flip-flops, the reset state in its table and the queue entries of
+``glj_ctrl`` below it. Every other per-channel value must sit in a RAM
+wrapper. ``make chan-state`` checks this for both shipped builds with
+``scripts/chan_state.py``, which runs ``scripts/chan_state.tcl`` in Yosys.
 
 Each build is elaborated three times with ``read_slang``, ``SYNTHESIS``
 defined and behavioural RAMs: at the shipped 32 channels and at 16 and 8,

@@ -589,13 +589,12 @@ The tests below run in ``make test`` on seed 1. Every test uses
        start off the code are each lost on the report of segment 0. With
        ``LOCK_TRACK`` = 1 a strong pilot tracks on that report and a weak
        one is lost there.
-   * - ``make chan-state``
-     - default and ACQ_EN = 0, FLL_EN = 0
-     - Structural check, run apart from ``make test``. No flop or writable
-       array outside the RAM wrappers holds per-channel state that the
-       specification's table of reset state does not list, except the
-       entries of ``dv/chan_state/unlisted.tsv`` (build flow document,
-       section 8).
+
+The channel state check (``make chan-state``, build flow document, section
+8) is a structural check of both shipped builds and runs apart from ``make
+test``. No flop or writable array outside the RAM wrappers may hold
+per-channel state that section 1 of the specification does not list, apart
+from the entries of ``dv/chan_state/unlisted.tsv``.
 
 5. Model self-test
 ==================
@@ -671,7 +670,8 @@ The cover points of the test plan are listed in
 ``dv/coverage/cover_points.tsv``. A point is a source line, the taken arm of
 an ``if`` or one arm of a ``?:``, found by a pattern that must match exactly
 one line of its file, or a ``cover property`` of the RTL found by its label.
-Every point must be hit by at least one test.
+Every point must be hit by at least one test. The list is a selection, and
+the other cover properties of the RTL are not checked by ``make coverage``.
 
 6.3 Pass and fail
 -----------------
