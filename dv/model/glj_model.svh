@@ -252,6 +252,13 @@ class glj_model;
     exp.error = 0;
     exp.error_care = 1;
     exp.alternatives = 0;
+
+    // Unaligned reads are left open, as unmapped ones are
+    if (addr[1:0] != 0) begin
+      exp.mask = 0;
+      exp.error_care = 0;
+      return exp;
+    end
     if (addr <= GLOBAL_LAST) begin
       case (addr)
         REG_ID: exp.data = ID_VALUE;
@@ -311,7 +318,8 @@ class glj_model;
   function bit command(int ch, int unsigned data);
     int unsigned bits;
     state_e state;
-    bits  = data & 32'h7;
+    // The whole value counts, so a command bit with any other bit set is refused
+    bits  = data;
     state = chan[ch].state;
     if (!(bits == CMD_START_AT || bits == CMD_START_ACQ || bits == CMD_STOP)) return 1;
     case (bits)

@@ -12,6 +12,7 @@ class glj_model_channel;
   int unsigned lock_count;
   bit irq_start_refused;
   bit irq_lock_lost;
+  bit lost_irq_before;
   bit irq_acq_done;
   bit irq_acq_failed;
   bit irq_capture_aborted;
@@ -160,6 +161,7 @@ class glj_model_channel;
     pending_samples.delete();
     irq_start_refused = 0;
     irq_lock_lost = 0;
+    lost_irq_before = 0;
     irq_acq_done = 0;
     irq_acq_failed = 0;
     irq_capture_aborted = 0;
@@ -877,8 +879,34 @@ class glj_model_channel;
     records.push_back(rec);
     gen = (gen + 1) % 16;
     state = ST_LOST;
+    lost_irq_before = irq_lock_lost;
     irq_lock_lost = 1;
     if (reacquire) acquire(0);
+  endfunction
+
+  // A STOP that reached the design ahead of the report of the segment that
+  // the model had already taken to lost. The loss is withdrawn and the stop
+  // ends the run that was still going, as section 12 of the specification
+  // has STOP win over a segment in flight. Returns 1 when the records still
+  // expected allow it.
+  function bit overtake_loss();
+    int lost_at;
+    int stop_at;
+    lost_at = -1;
+    stop_at = -1;
+    foreach (records[k]) begin
+      if (records[k].kind != KIND_EVENT) continue;
+      if (records[k].event_code == EV_LOCK_LOST) lost_at = k;
+      else if (records[k].event_code == EV_STOPPED && lost_at >= 0 && stop_at < 0) stop_at = k;
+    end
+    if (lost_at < 0 || stop_at != lost_at + 1 || stop_at != records.size() - 1) return 0;
+    if (state != ST_IDLE || reacquire) return 0;
+    records[stop_at].gen = records[lost_at].gen;
+    records.delete(lost_at);
+    gen = (gen + 15) % 16;
+    irq_lock_lost = lost_irq_before;
+    status_restart();
+    return 1;
   endfunction
 
   // ==========================================================================
