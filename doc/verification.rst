@@ -589,6 +589,41 @@ The tests below run in ``make test`` on seed 1. Every test uses
        start off the code are each lost on the report of segment 0. With
        ``LOCK_TRACK`` = 1 a strong pilot tracks on that report and a weak
        one is lost there.
+   * - ``top_cmd_wait_states``, ``top_cmd_wait_states_open``
+     - default; ACQ_EN = 0, FLL_EN = 0
+     - Every CH_COMMAND value and kind (START_AT, START_ACQ and STOP accepted
+       and refused, values other than 1, 2 and 4, partial strobes), every
+       bank register, the globals and unmapped and unaligned addresses, in
+       blocking and back-to-back rounds with all channels running. The wait
+       states of every access of the run are counted at the ports and must
+       equal the table of the specification, section 9.2, and PSLVERR and
+       PRDATA on the completing clock must agree with the model.
+   * - ``top_cmd_report_race``, ``top_cmd_report_race_open``
+     - default; ACQ_EN = 0, FLL_EN = 0
+     - Two channels started on one sample with the DLL gains at zero, so that
+       the sample that ends each segment is known. A STOP of the first
+       completes from 3 clocks before to 2,000 after the sample of its
+       started event, track decision, first interval record or lost decision
+       (``PULLIN_LIMIT`` = 2). The clock from which the report comes first is
+       found by halving, and every clock from 4 before it to 3 after is run.
+       Each run must end either with the report and then the stopped event
+       or with the stopped event alone, with the generation and idle state
+       that follow, the STOP alone up to the switch and the report first from
+       it on. The same run without a STOP reads ``CH_STATUS`` on every clock
+       around the switch. Because the STOP wins on the clock of the report,
+       every switch must stand at the first clock whose read shows the report
+       or one clock before it, the same for every kind of report. The second
+       channel's report falls on the same clocks and must be unaffected.
+   * - ``top_stop_after_started``
+     - default
+     - START_ACQ with the input held, the channel's first sample injected
+       alone and a STOP completing from 1 clock before to 6 clocks after it,
+       then three channels whose first samples come on consecutive clocks
+       with a STOP of the middle one 0, 4, 5 and 6 clocks after its sample.
+       The stopped channel must show the stopped event (after its started
+       event at S_A, if that got out) and nothing more over a capture and a
+       search, the other two must acquire in start order, a fresh START_ACQ
+       must acquire normally, and a tracking channel runs on throughout.
 
 5. Model self-test
 ==================
