@@ -39,6 +39,10 @@ class glj_top_cmd_tests extends glj_top_pullin_tests;
   localparam int unsigned RACE_PULLIN = 64;
   localparam int unsigned TRACK_LOCK_LIMIT = 4;
   localparam int PROBE_READS = 12;
+  localparam int RESTART_LOW = -2;
+  localparam int RESTART_HIGH = 2;
+  localparam int unsigned RESTART_STOP_LEAD = 12;
+  localparam int unsigned RACE_WINDOW = 64;
   localparam int PROBE_BEFORE = 7;
   localparam int unsigned STATE_MASK = 32'h7;
 
@@ -73,6 +77,9 @@ class glj_top_cmd_tests extends glj_top_pullin_tests;
 
   // Switch of each report kind less the first clock whose CH_STATUS read shows the report
   int race_lead[race_e];
+
+  // Clock of the report, one before the first CH_STATUS read that shows it
+  int race_report[race_e];
 
   function new(glj_top_env test_env);
     super.new(test_env);
@@ -735,6 +742,102 @@ class glj_top_cmd_tests extends glj_top_pullin_tests;
     env.wait_cycles(EVENT_WAIT);
   endtask
 
+  // A STOP well ahead of the report, then a start command of the same
+  // channel whose wait clock lies a number of clocks from the clock of the
+  // report, which now belongs to the stopped run. The report must be
+  // dropped by its generation and the new run must go as the model has it.
+  task race_restart(race_e kind, int unsigned command_value, int wait_offset);
+    int a;
+    int from;
+    int gen;
+    int unsigned report_index;
+    int unsigned value;
+    longint unsigned report_cycle;
+    longint unsigned report_clock;
+    glj_apb_req stop;
+    glj_apb_req req;
+    glj_apb_req command;
+    string what;
+    string head;
+    a = race_ch;
+    what = $sformatf(
+        "cmd_report_race, %s, %s with its wait clock %0d clocks from the report of the stopped run",
+        race_name(
+            kind
+        ),
+        (command_value == CMD_START_AT) ? "START_AT" : "START_ACQ",
+        wait_offset
+    );
+    from = env.rec_log[a].size();
+    race_begin(kind, what, report_index, report_cycle);
+    gen = int'(model.chan[a].gen);
+    report_clock = report_cycle + 64'(race_report[kind]);
+    stop = env.post(1, bank(a, CH_COMMAND), CMD_STOP, 1,
+                    report_clock - 64'(RESTART_STOP_LEAD + APB_LEAD));
+    req = env.post(1, bank(a, CH_START_INDEX), report_index + RACE_LEAD);
+    while (!stop.done) env.wait_cycles(1);
+
+    // This STOP lies in the distances that the sweep found won by the STOP,
+    // so a loss that the model has already taken is withdrawn at once
+    if (kind == RACE_LOST && !model.chan[a].overtake_loss()) begin
+      error($sformatf("%s: seed %0d, ch %0d model has no loss to withdraw", what, env.seed, a));
+    end
+    command = env.post(
+        1,
+        bank(
+            a, CH_COMMAND
+        ),
+        command_value,
+        1,
+        longint'(report_clock) + longint'(wait_offset) - longint'(APB_LEAD)
+    );
+    env.apb_drain();
+    if (stop.done_cycle != report_clock - 64'(RESTART_STOP_LEAD)
+        || longint'(command.done_cycle) != longint'(report_clock) + longint'(wait_offset) + 1) begin
+      error($sformatf(
+            "%s: seed %0d, test timing, STOP at clock %0d and the command at %0d, report at %0d",
+            what,
+            env.seed,
+            stop.done_cycle,
+            command.done_cycle,
+            report_clock
+            ));
+    end
+    if (command.error) begin
+      error($sformatf("%s: seed %0d, ch %0d command refused in idle", what, env.seed, a));
+    end
+    env.read(bank(a, CH_STATUS), value);
+    env.wait_cycles(RACE_SETTLE);
+    env.read(bank(a, CH_STATUS), value);
+    env.write(bank(a, CH_COMMAND), CMD_STOP);
+    if (model.chan[race_other].state != ST_IDLE) env.write(bank(race_other, CH_COMMAND), CMD_STOP);
+    env.wait_cycles(EVENT_WAIT);
+
+    // The stopped run ends at its stopped event and the new one begins with
+    // the generation after the STOP's
+    head = $sformatf(" E%0d/g%0d E%0d/g%0d", EV_STARTED, gen, EV_STOPPED, gen);
+    if (command_value == CMD_START_ACQ || int'(env.block_index(
+            a
+        ) - report_index) > int'(RACE_LEAD)) begin
+      head = {head, $sformatf(" E%0d/g%0d", EV_STARTED, (gen + 2) % 16)};
+    end
+    if (!starts_with(run_text(a, from), head)) begin
+      error($sformatf(
+            "%s: seed %0d, ch %0d report sample %0d at clock %0d, records%s, expected them to begin with%s",
+            what,
+            env.seed,
+            a,
+            report_index,
+            report_cycle,
+            run_text(
+                a, from
+            ),
+            head
+            ));
+    end
+    race_table.push_back($sformatf("%s: records%s", what, run_text(a, from)));
+  endtask
+
   // The STOP wins up to a last clock and the report from the next one on.
   // The switch is found by halving, then every distance around it is run.
   task race_sweep(race_e kind);
@@ -820,8 +923,17 @@ class glj_top_cmd_tests extends glj_top_pullin_tests;
     end
     shown = (shown_odd < 0 || (shown_even >= 0 && shown_even < shown_odd)) ? shown_even : shown_odd;
     race_lead[kind] = high - shown;
+    race_report[kind] = shown - 1;
     $display("cmd_report_race: %s, CH_STATUS shows the report from %0d clocks after its sample",
              race_name(kind), shown);
+  endtask
+
+  task race_restarts(race_e kind);
+    if (!race_report.exists(kind)) return;
+    for (int offset = RESTART_LOW; offset <= RESTART_HIGH; offset++) begin
+      race_restart(kind, CMD_START_AT, offset);
+      if (model.acq_en) race_restart(kind, CMD_START_ACQ, offset);
+    end
   endtask
 
   task cmd_report_race();
@@ -833,6 +945,7 @@ class glj_top_cmd_tests extends glj_top_pullin_tests;
     settings.level_dbfs = STRONG_DBFS;
     channelizer.configure(race_ch, settings);
     program_channel(race_ch);
+    env.write(bank(race_ch, CH_ACQ_WINDOW), RACE_WINDOW);
     settings = directed(race_other, 9, 0, 0.0, 50.0);
     settings.level_dbfs = STRONG_DBFS;
     channelizer.configure(race_other, settings);
@@ -842,8 +955,10 @@ class glj_top_cmd_tests extends glj_top_pullin_tests;
 
     race_sweep(RACE_START);
     race_sweep(RACE_TRACK);
+    race_restarts(RACE_TRACK);
     race_sweep(RACE_INTERVAL_END);
     race_sweep(RACE_LOST);
+    race_restarts(RACE_LOST);
     foreach (race_table[k]) $display("cmd_report_race: %s", race_table[k]);
 
     // A STOP wins on the clock of the report and no later, whatever the
