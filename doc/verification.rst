@@ -614,6 +614,10 @@ The tests below run in ``make test`` on seed 1. Every test uses
        every switch must stand at the first clock whose read shows the report
        or one clock before it, the same for every kind of report. The second
        channel's report falls on the same clocks and must be unaffected.
+       After a STOP 12 clocks ahead of a track or lost report, a START_AT and
+       a START_ACQ of the same channel have their wait clock from 2 clocks
+       before to 2 after that report, which belongs to the stopped run and
+       must not reach the new one.
    * - ``top_stop_after_started``
      - default
      - START_ACQ with the input held, the channel's first sample injected
