@@ -596,8 +596,9 @@ The tests below run in ``make test`` on seed 1. Every test uses
        bank register, the globals and unmapped and unaligned addresses, in
        blocking and back-to-back rounds with all channels running. The wait
        states of every access of the run are counted at the ports and must
-       equal the table of the specification, section 9.2, and PSLVERR and
-       PRDATA on the completing clock must agree with the model.
+       equal the table of the specification, section 9.2. PSLVERR and PRDATA
+       on the completing clock must agree with the model, and unmapped and
+       unaligned reads must return zero with PSLVERR.
    * - ``top_cmd_report_race``, ``top_cmd_report_race_open``
      - default; ACQ_EN = 0, FLL_EN = 0
      - Two channels started on one sample with the DLL gains at zero, so that

@@ -1165,6 +1165,8 @@ class glj_top_cmd_tests extends glj_top_pullin_tests;
     int position;
     int result;
     int handed;
+    int first;
+    int last;
     int unsigned handoff;
     longint unsigned base;
     glj_apb_req req;
@@ -1251,6 +1253,21 @@ class glj_top_cmd_tests extends glj_top_pullin_tests;
       end
     end
     check_stopped_start(b, from[1], gen[1], origin[1], 1, what);
+
+    // Searched in the order the acquisitions started
+    first = find_logged(a, from[0], KIND_ACQ);
+    last  = find_logged(c, from[2], KIND_ACQ);
+    if (first >= 0 && last >= 0 && env.rec_log[a][first].cycle >= env.rec_log[c][last].cycle) begin
+      error($sformatf(
+            "%s: seed %0d, ch %0d acquisition record at clock %0d, not before ch %0d's at %0d",
+            what,
+            env.seed,
+            a,
+            env.rec_log[a][first].cycle,
+            c,
+            env.rec_log[c][last].cycle
+            ));
+    end
     fresh_search(b, $sformatf("%s, fresh START_ACQ", what));
     stop_now(a, req);
     stop_now(c, req);
