@@ -19,6 +19,7 @@ package glj_top_tb_pkg;
   `include "glj_top_ctrl_tests.svh"
   `include "glj_top_acq_tests.svh"
   `include "glj_top_pullin_tests.svh"
+  `include "glj_top_cmd_tests.svh"
 
 endpackage
 /* verilator lint_on DECLFILENAME */

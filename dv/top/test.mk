@@ -59,14 +59,13 @@ top_start_acq_refused_FILES := $(TOP_TB_FILES)
 top_start_acq_refused_FLAGS := -GACQ_EN=0 -GFLL_EN=0
 top_start_acq_refused_ARGS := +test=start_acq_refused
 
-# Command timing, report races and STOP after an acquisition start, own top
-CMD_TB_FILES := dv/top/cmd_files.f
+# Command timing, report races and STOP after an acquisition start
 CMD_TESTS := cmd_wait_states cmd_report_race stop_after_started
 
 define cmd_test
 TESTS += top_$(1)
-top_$(1)_TOP := tb_top_cmd
-top_$(1)_FILES := $$(CMD_TB_FILES)
+top_$(1)_TOP := tb_top
+top_$(1)_FILES := $$(TOP_TB_FILES)
 top_$(1)_ARGS := +test=$(1) +cycles=4000000
 top_$(1)_TIMEOUT := 3600
 endef
@@ -78,8 +77,8 @@ CMD_OPEN_TESTS := cmd_wait_states cmd_report_race
 
 define cmd_open_test
 TESTS += top_$(1)_open
-top_$(1)_open_TOP := tb_top_cmd
-top_$(1)_open_FILES := $$(CMD_TB_FILES)
+top_$(1)_open_TOP := tb_top
+top_$(1)_open_FILES := $$(TOP_TB_FILES)
 top_$(1)_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
 top_$(1)_open_ARGS := +test=$(1) +cycles=4000000
 top_$(1)_open_TIMEOUT := 3600
