@@ -13,11 +13,9 @@ code phase of the pilot, its carrier frequency by phase-slope regression over
 up to 150 segments of 256 chips, and its level, and it closes an AGC loop in
 1/64 dB steps through the channelizer that feeds it. All 32 channels share one
 input stream at up to one sample per clock at 384 MHz. The block is written in
-SystemVerilog for the ASAP7 flow. This is release 1.0 of the block. In the
-last synthesis runs the tracking-only build met the 384 MHz clock and the
-default build missed it by one APB path in glj_ctrl. That path has since
-been moved onto registers, and neither build has been synthesized again
-(see Known issues).
+SystemVerilog for the ASAP7 flow. This is release 1.0 of the block. Both
+shipped builds meet the 384 MHz clock at the slow corner after synthesis and
+floorplan (`make synth`).
 
 ## Block diagram
 
@@ -199,30 +197,24 @@ The use-case figures are from seed 1 on the reset loop gains of this release.
 | Segment table write, 32 segments back to back | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Interval finalisation, 32 channels together | ≤ 76,800 clocks | 5,674 clocks | `make test-freq_noise` |
 | Coverage of the RTL, lines and branches | ≥ 90 % | 99.2 % of lines, 98.0 % of branches, every cover point of the test plan hit | `make coverage` |
-| Clock at the slow corner, default build | 2.604 ns, no negative slack | −1,141 ps after synthesis, −198.5 ps while the floorplan's timing repair ran (miss, APB write to the acquisition queue in glj_ctrl, see Known issues) | `make synth-default` |
-| Hold at the fast corner, default build, after synthesis, ideal clock | | −2 ps before any hold repair | `make synth-default` |
-| Cells, default build | | 601,640 cells, 73,792 flops, 105 macros (previous design 828,802 cells, 53 macros) | `make synth-default` |
-| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +688 ps worst setup slack, no negative slack (previous design +718 ps) | `make synth-acq0_fll0` |
-| Hold at the fast corner, ACQ_EN=0 FLL_EN=0, after floorplan, ideal clock | | −2 ps at a register file's write data, before any hold repair | `make synth-acq0_fll0` |
-| Cells, ACQ_EN=0 FLL_EN=0 | | 387,115 cells, 51,212 flops, 87 macros (previous design 570,929 cells, 50 macros) | `make synth-acq0_fll0` |
+| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +254 ps worst setup slack, no negative slack | `make synth-default` |
+| Hold at the fast corner, default build, after floorplan, ideal clock | | −2 ps before any hold repair | `make synth-default` |
+| Cells, default build | | 604,102 cells, 73,144 flops, 105 macros (previous design 828,802 cells, 53 macros) | `make synth-default` |
+| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +338 ps worst setup slack, no negative slack (previous design +718 ps) | `make synth-acq0_fll0` |
+| Hold at the fast corner, ACQ_EN=0 FLL_EN=0, after floorplan, ideal clock | | −2 ps before any hold repair | `make synth-acq0_fll0` |
+| Cells, ACQ_EN=0 FLL_EN=0 | | 387,939 cells, 51,250 flops, 87 macros (previous design 570,929 cells, 50 macros) | `make synth-acq0_fll0` |
 
 ### Synthesis
 
 Both builds were synthesized with their per-channel state in register-file
 tables. The default build maps to 99 `fakeregfile_32x46`, 5
 `fakeregfile_128x64` and one `fakeram7_2048x39` macro, the ACQ_EN=0
-FLL_EN=0 build to 84 and 3 `fakeregfile` macros. The ACQ_EN=0 FLL_EN=0
-figures are from the report of `make synth-acq0_fll0` after floorplan. The
-floorplan step of `make synth-default` was stopped in its timing repair,
-after 500 iterations at −198.5 ps, so the default build's figures come from
-the same report script (scripts/synth_report.tcl) run on the synthesis
-result before floorplan, with wire-load models and no buffering. Both runs
-predate the lock-flag write mask of glj_freq_seg_state (one gate on a mask
-bit), the CELLS parameter of glj_acq_corr (no change at its shipped value)
-and the registered command path of glj_ctrl. The last one adds the
-completion registers of glj_ctrl_regs and the start register of
-glj_ctrl_acq (doc/design_ctrl.rst, sections 2.2 and 2.5), so the glj_ctrl
-rows below no longer describe the current RTL.
+FLL_EN=0 build to 84 and 3 `fakeregfile` macros. The figures are from the
+report of `make synth-default` and `make synth-acq0_fll0` after floorplan
+(scripts/synth_report.tcl), with wire-load models and no placement. The
+floorplan's timing repair found no setup violation in either build. Hold is
+reported at the fast corner with an ideal clock, before the clock tree and
+any hold repair.
 
 The table below splits both builds of this design by unit (slow corner,
 data pins only, slack in ps of paths into and out of each unit) and gives
@@ -232,34 +224,39 @@ out. The previous design's flops per unit were not reported.
 
 | Unit | Default: cells, flops, macros | Default: slack to / from | ACQ_EN=0 FLL_EN=0: cells, flops, macros | ACQ_EN=0 FLL_EN=0: slack to / from | Previous default: cells | Previous ACQ_EN=0 FLL_EN=0: cells |
 |---|---|---|---|---|---|---|
-| glj_acq | 197,080, 19,617, 3 | 1,386 / 1,356 | – | – | 194,007 | – |
-| glj_agc | 26,710, 2,752, 6 | 1,180 / 1,180 | 26,965, 2,687, 6 | 1,199 / 1,199 | 47,409 | 47,257 |
-| glj_ctrl | 61,531, 8,976, 25 | −1,141 / −905 | 53,525, 7,705, 16 | 688 / 957 | 141,453 | 111,304 |
-| glj_freq | 104,190, 18,226, 37 | 957 / 1,240 | 95,386, 17,183, 33 | 957 / 1,268 | 134,580 | 107,231 |
-| glj_head | 8,822, 1,487, 1 | 1,554 / −388 | 8,873, 1,487, 1 | 1,554 / 1,508 | 15,980 | 15,980 |
-| glj_interp | 126,652, 13,932, 19 | 1,215 / 1,215 | 124,205, 13,421, 17 | 1,215 / 1,215 | 158,123 | 152,591 |
-| glj_jump | 25,865, 2,960, 0 | 1,980 / 1,980 | 27,442, 2,960, 0 | 1,975 / 1,975 | 27,445 | 27,040 |
-| glj_nco | 40,600, 3,669, 2 | 1,287 / 1,287 | 40,336, 3,598, 2 | 1,287 / 1,287 | 50,796 | 51,094 |
-| glj_track | 9,862, 2,171, 12 | 1,616 / 1,616 | 10,375, 2,170, 12 | 1,616 / 1,616 | 58,681 | 58,424 |
+| glj_acq | 197,204, 19,615, 3 | 1,386 / 1,386 | – | – | 194,007 | – |
+| glj_agc | 26,800, 2,693, 6 | 1,180 / 1,180 | 26,965, 2,687, 6 | 1,199 / 1,199 | 47,409 | 47,257 |
+| glj_ctrl | 62,130, 9,033, 25 | 254 / 254 | 53,737, 7,743, 16 | 338 / 338 | 141,453 | 111,304 |
+| glj_freq | 104,673, 18,068, 37 | 957 / 1,268 | 95,711, 17,183, 33 | 957 / 1,268 | 134,580 | 107,231 |
+| glj_head | 8,873, 1,487, 1 | 1,554 / 1,389 | 8,873, 1,487, 1 | 1,554 / 1,508 | 15,980 | 15,980 |
+| glj_interp | 126,214, 13,508, 19 | 1,215 / 1,215 | 124,492, 13,421, 17 | 1,215 / 1,215 | 158,123 | 152,591 |
+| glj_jump | 27,064, 2,960, 0 | 1,980 / 1,980 | 27,442, 2,960, 0 | 1,975 / 1,975 | 27,445 | 27,040 |
+| glj_nco | 40,536, 3,608, 2 | 1,287 / 1,287 | 40,336, 3,598, 2 | 1,287 / 1,287 | 50,796 | 51,094 |
+| glj_track | 10,280, 2,170, 12 | 1,616 / 1,616 | 10,375, 2,170, 12 | 1,616 / 1,616 | 58,681 | 58,424 |
 
-In the default build the worst path ran from the APB write strobe through
-the command decode of glj_ctrl to the channel queue of its acquisition
-control. The worst path out of glj_head (−388 ps) ends in another unit and has not
-been traced.
-In the ACQ_EN=0 FLL_EN=0 build the worst path into glj_ctrl ran from the
-APB write strobe to a record event queue. Neither path exists in the
-current RTL, where no APB input reaches the queues of glj_ctrl. Elsewhere
-the worst paths run into glj_freq from glj_ctrl's configuration write to a
-table's write enable, into glj_agc to the loop table's write mask, and into
-glj_interp and glj_nco from a multiplier's input register to its product
-register.
+In both builds the worst path runs from the channel register of an APB
+access in glj_ctrl to the write mask of its configuration table (+254 ps in
+the default build, +338 ps without acquisition and FLL). The paths that
+missed the clock in the earlier run of this design, from the APB write
+strobe and from glj_head's start event to the acquisition queue, no longer
+exist: commands act from registers on their completing clock and the start
+event is registered before the queue (doc/design_ctrl.rst, sections 2.2 and
+2.5). Elsewhere the worst paths run into glj_freq from glj_ctrl's
+configuration write to a table's write enable, into glj_agc to the loop
+table's write mask, and into glj_interp and glj_nco from a multiplier's
+input register to its product register.
 
-Each unit below 60,000 cells can be laid out alone. glj_acq (its
-correlator bank is 159,303 cells), glj_interp (the half-band filter is
-31,320 cells and each of the three Farrow points about 25,000), glj_freq
-(its input stage with the CORDIC is about 44,000) and glj_ctrl (61,531) are
-larger, so `make pnr` lays them out as their submodules or, for the
-correlator bank, as a slice of 32 of its 256 cells.
+Each unit below 60,000 cells can be laid out alone. Four units are larger,
+so `make pnr` lays them out as their submodules, each below 60,000 cells,
+or as a slice. The submodule counts below are taken after synthesis. In the
+default build glj_acq has 197,204 cells, about 159,300 of them in its bank of 256 correlator cells, which is laid out as a slice of
+32 cells. glj_interp (126,214) splits into the half-band filter (31,320
+cells), three Farrow points (77,651 together) and the DLL (6,305). glj_freq
+(104,673) splits into its input stage with the CORDIC (44,478), the segment
+unit (26,203), the finaliser (24,510) and the FLL (8,413). glj_ctrl
+(62,130) is just above the limit. Its largest submodule is the record path
+(29,128), followed by the register block (10,781), its own logic (9,223),
+the acquisition control (6,912) and the start loader (4,881).
 
 ### Layout
 
@@ -333,23 +330,22 @@ are listed in `dv/known_failures.txt`.
 - The record path is proven with source queues of one record for framing,
   order and channel order at the port, because the solver does not decide
   queues of two since the order queue was added.
-- `make synth-default` missed 2.604 ns in glj_ctrl: −1,141 ps after
-  synthesis and −198.5 ps after 500 iterations of the floorplan's timing
-  repair, which was then stopped (1,610 failing endpoints, all in the channel
-  queue of the acquisition control). An APB write of START_ACQ was decoded
-  from `pwrite` and the address on its completing clock, and the decode
-  drove the queue's push and write enables in the same clock through a net
-  of 38 loads that was not buffered before placement. glj_ctrl_acq alone
-  met timing (+486 ps). The command path has since been changed. START_AT
-  and START_ACQ are decided on the wait clock that the specification gives
-  them (interface section 9.2), every effect of an access is formed from
-  registers on the completing clock, reports are masked by the registered
-  STOP alone, and glj_ctrl_acq registers the start event before its queue
-  (doc/design_ctrl.rst, sections 2.2, 2.3 and 2.5). The default build has
-  not been synthesized again, so the figures above predate the change and
-  it is not yet known whether the build now meets the clock. A path out of
-  glj_head at −388 ps has not been traced. The ACQ_EN=0 FLL_EN=0 build has
-  no acquisition control and met the clock (+688 ps) before the change.
+- `top_cmd_report_race` and `top_cmd_report_race_open` fail. When a STOP
+  of a channel in pull-in completes on the clock on which a CH_STATUS read
+  still shows pull-in, and the channel's lock-lost decision arrives around
+  that clock, the design takes the loss first (lock-lost record, then a
+  stopped record of the next generation), where the test expects the STOP
+  to win as it does against the track decision at the same distance
+  (seed 1, channel 6, STOP 65 clocks after the report's last sample). It is
+  not yet settled whether the lost decision escapes the STOP's mask or the
+  test infers the report's clock one clock early for this report kind.
+- A STOP that completes on the clock right after a START_ACQ's started
+  event drops the started record together with the rest of the run, so
+  software sees a stopped record without a started one. Interface section
+  5.4 allows this, and from two clocks on the started record is kept.
+- Hold at the fast corner after floorplan is −2 ps in both builds, with an
+  ideal clock and before any hold repair. The layout runs repair hold after
+  the clock tree.
 - Layout: only head, track and agc have been laid out (`make pnr-head`,
   `make pnr-track`, `make pnr-agc`). Detailed route took about an hour per
   10,000 cells on the shared machine, and the other layout units of
