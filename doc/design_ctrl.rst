@@ -510,6 +510,17 @@ A source queue that is full when a record arrives counts the record as
 dropped. REC_DROPPED saturates, and every drop raises the record-dropped
 cause.
 
+A start event or lock report changes the channel state on its own clock, but
+its record meets the generation check two or more clocks later. A STOP that
+completes in between is accepted in the new state and changes the generation
+first. A started or track event is then dropped, so the records read as if
+the STOP had come first, although the channel had entered pull-in or track
+and a track decision had written its mode entry and track note. A
+lock-lost event ends its run and is kept, and the STOP accepted in lost adds a
+stopped event of the next generation. Judged by the records alone, a STOP
+therefore overtakes a started or track event one clock later than a lock-lost
+event of the same clock.
+
 The event record index is the armed start index for started and refused
 events (S_A for the start of an acquisition), the last sample index of the
 deciding segment for track and lock-lost events, and the channel's next
