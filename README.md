@@ -274,6 +274,9 @@ release.
 | head (glj_head) | 1,430 | 3,252 | 44.0 % | 1 | +928 / 0 | +27 | 0 | 3.43 | `make pnr-head` |
 | track (glj_track with glj_pngen) | 3,022 | 6,925 | 43.6 % | 12 | +1,014 / 0 | −1 (miss) | 0 | 28.50 | `make pnr-track` |
 | agc (glj_agc) | 4,329 | 10,268 | 42.2 % | 6 | +765 / 0 | +8 | 0 | 34.60 | `make pnr-agc` |
+| jump (glj_jump) | 3,729 | 9,053 | 41.2 % | 0 | +1,161 / 0 | +46 | 0 | 3.58 | `make pnr-jump` |
+| acq_peaks (glj_acq_peaks) | 491 | 1,150 | 42.7 % | 0 | +1,331 / 0 | +32 | 0 | 0.42 | `make pnr-acq_peaks` |
+| acq_decide (glj_acq_decide) | 1,691 | 4,081 | 41.4 % | 0 | +727 / 0 | +30 | 0 | 3.94 | `make pnr-acq_decide` |
 
 ## Known issues
 
@@ -330,15 +333,17 @@ are listed in `dv/known_failures.txt`.
 - The record path is proven with source queues of one record for framing,
   order and channel order at the port, because the solver does not decide
   queues of two since the order queue was added.
-- `top_cmd_report_race` and `top_cmd_report_race_open` fail. When a STOP
-  of a channel in pull-in completes on the clock on which a CH_STATUS read
-  still shows pull-in, and the channel's lock-lost decision arrives around
-  that clock, the design takes the loss first (lock-lost record, then a
-  stopped record of the next generation), where the test expects the STOP
-  to win as it does against the track decision at the same distance
-  (seed 1, channel 6, STOP 65 clocks after the report's last sample). It is
-  not yet settled whether the lost decision escapes the STOP's mask or the
-  test infers the report's clock one clock early for this report kind.
+- `top_cmd_report_race` and `top_cmd_report_race_open` fail. The test
+  places each report's clock by the records and requires every report kind
+  to switch from "STOP first" to "report first" at the same distance before
+  its CH_STATUS change. A probe of the design shows that a STOP on a
+  report's own clock wins for every kind, and that CH_STATUS shows the new
+  state two clocks later. A STOP one clock after a start event or a track
+  decision is accepted in the new state and drops that record by
+  generation, as interface sections 5.4 and 12 allow, while a lock-lost
+  record ends its run and is kept. The records therefore switch one clock
+  later for start and track than for a loss. The test's expectation goes
+  beyond the specification and is being corrected; the design is unchanged.
 - A STOP that completes on the clock right after a START_ACQ's started
   event drops the started record together with the rest of the run, so
   software sees a stopped record without a started one. Interface section
