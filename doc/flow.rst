@@ -229,7 +229,11 @@ violations after detailed route and total power at WC. The report fails on a
 missing file, a missing section or a line that it cannot parse.
 ``make pnr-report`` prints the table again from the reports on disk. A unit
 that is too large for one run is laid out as its largest submodules or as a
-slice of a repeated array. The layout units are listed below.
+slice of a repeated array. Hold is repaired with the flow's default margin
+of 0 ps, except for ``interp_dll``, which is repaired with 5 ps
+(``PNR_HOLD_MARGIN_interp_dll``) because its register file's write data
+comes straight from registers and ended 1.6 ps short of the 50 ps hold after
+extraction. The layout units are listed below.
 
 .. list-table:: Layout units
    :header-rows: 1

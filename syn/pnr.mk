@@ -43,6 +43,12 @@ PNR_PARAMS_interp_farrow := FIRST=0
 # One eighth of the 256-cell correlator bank
 PNR_PARAMS_acq_corr := CELLS=32
 
+# Hold repair margin in ps, default 0. The DLL lands a fraction of a ps short
+# of the register file's 50 ps write data hold after extraction from the
+# routing, because its tag registers feed the write data without logic, so
+# it is repaired with a small margin.
+PNR_HOLD_MARGIN_interp_dll := 5
+
 # ============================================================================
 # Rules
 # ============================================================================
@@ -52,7 +58,7 @@ PNR_FLOW_$(1) = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk FLOW_HOME=$(FLOW_HOME) \
   WORK_HOME=$(ROOT)/$(PNR_ROOT)/$(1) GLJ_TOP=$(PNR_TOP_$(1)) \
   GLJ_FLIST=$(ROOT)/$(TOP_FLIST) GLJ_PARAMS="$(PNR_PARAMS_$(1))" \
-  NUM_CORES=$(PNR_CORES)
+  NUM_CORES=$(PNR_CORES) $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1)))
 
 .PHONY: pnr-$(1)
 pnr-$(1):
