@@ -611,10 +611,16 @@ The tests below run in ``make test`` on seed 1. Every test uses
        or with the stopped event alone, with the generation and idle state
        that follow, the STOP alone up to the switch and the report first from
        it on. The same run without a STOP reads ``CH_STATUS`` on every clock
-       around the switch. Because the STOP wins on the clock of the report,
-       every switch must stand at the first clock whose read shows the report
-       or one clock before it, the same for every kind of report. The second
-       channel's report falls on the same clocks and must be unaffected.
+       around the switch. The STOP wins on the clock of the report and a read
+       shows the state of its setup or its completing clock, so the switch of
+       the lost decision, told by the generation of the stopped event, must
+       stand at the first clock whose read shows the loss or one clock before
+       it. A started or track event of the run that the STOP ends may still
+       be dropped by generation, so its switch may lie later than that place,
+       measured against its own read, but never earlier. The interval record
+       changes no state and is judged by its order and switch alone. The
+       second channel's report falls on the same clocks and must be
+       unaffected.
        After a STOP 12 clocks ahead of a track or lost report, a START_AT and
        a START_ACQ of the same channel have their wait clock from 2 clocks
        before to 2 after that report, which belongs to the stopped run and

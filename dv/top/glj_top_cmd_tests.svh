@@ -644,7 +644,10 @@ class glj_top_cmd_tests extends glj_top_pullin_tests;
     env.wait_cycles(RACE_SETTLE);
     race_overtake = 0;
 
-    // The run ends in one of the two orders
+    // The run ends in one of the two orders. Records with the STOP alone
+    // also stand for a report that reached the block ahead of the STOP and
+    // was dropped by generation (sections 5.4 and 12). The lock-lost event
+    // is never dropped this way.
     seen = run_text(a, from_a);
     if (seen == race_expected(kind, gen, 1, 1)) outcome = 1;
     else if (seen == race_expected(kind, gen, 0, 1)) outcome = 0;
@@ -936,6 +939,58 @@ class glj_top_cmd_tests extends glj_top_pullin_tests;
     end
   endtask
 
+  // Each switch against the first CH_STATUS read that shows its report. A
+  // STOP on the clock of the report wins (section 12), and a read shows the
+  // state of its setup or its completing clock (section 9.2), so the STOP
+  // meets the new state from that read or from one clock before it. Which
+  // of the two holds is the same for every report kind.
+  function void race_switch_check();
+    int expected_lead;
+    expected_lead = -1;
+
+    // The lost decision is told by the generation of the stopped event
+    // (sections 5.2 and 10), and its lock-lost event is always written
+    // because the run it reports on ended at the loss, not at the STOP
+    // (sections 5.4 and 5.5). Its switch is the state change itself.
+    if (race_lead.exists(RACE_LOST)) begin
+      expected_lead = race_lead[RACE_LOST];
+      if (expected_lead != 0 && expected_lead != -1) begin
+        error($sformatf(
+              "cmd_report_race: seed %0d, ch %0d lost decision, the STOP meets lost from %0d clocks after the first CH_STATUS read that shows it, expected 0 or -1",
+              env.seed,
+              race_ch,
+              expected_lead
+              ));
+      end
+    end
+
+    // The started and track events belong to the run that the STOP ends. A
+    // STOP that meets the new state may still drop them by generation while
+    // they are in the block (sections 5.4 and 12), so their switch by
+    // records may lie later than the state change, never earlier.
+    foreach (race_lead[kind]) begin
+      $display("cmd_report_race: %s, switch less first read showing it %0d", race_name(kind),
+               race_lead[kind]);
+      if (kind == RACE_LOST) continue;
+      if (race_lead[kind] < expected_lead) begin
+        error($sformatf(
+              "cmd_report_race: seed %0d, ch %0d %s first ahead of a STOP %0d clocks from the first CH_STATUS read that shows it, the STOP meets the new state from %0d",
+              env.seed,
+              race_ch,
+              race_name(
+                  kind
+              ),
+              race_lead[kind],
+              expected_lead
+              ));
+      end else if (race_lead[kind] > expected_lead) begin
+        $display(
+            "cmd_report_race: %s, dropped by a STOP up to %0d clocks after the STOP meets the new state",
+            race_name(kind), race_lead[kind] - expected_lead - 1);
+      end
+    end
+  endfunction
+
   task cmd_report_race();
     glj_channel_config settings;
     race_ch = 6 % num_channels;
@@ -961,38 +1016,7 @@ class glj_top_cmd_tests extends glj_top_pullin_tests;
     race_restarts(RACE_LOST);
     foreach (race_table[k]) $display("cmd_report_race: %s", race_table[k]);
 
-    // A STOP wins on the clock of the report and no later, whatever the
-    // report, so every switch stands at the same place against the clock
-    // from which CH_STATUS shows the report. That place is 0 when PRDATA
-    // shows the state of its completing clock and -1 when it shows the state
-    // of the setup clock, which the specification leaves open.
-    foreach (race_lead[kind]) begin
-      $display("cmd_report_race: %s, switch less first read showing it %0d", race_name(kind),
-               race_lead[kind]);
-      if (race_lead[kind] != 0 && race_lead[kind] != -1) begin
-        error($sformatf(
-              "cmd_report_race: seed %0d, ch %0d %s, a STOP %0d clocks after the first CH_STATUS read that shows the report still wins",
-              env.seed,
-              race_ch,
-              race_name(
-                  kind
-              ),
-              race_lead[kind] - 1
-              ));
-      end
-      if (race_lead[kind] != race_lead[RACE_START]) begin
-        error($sformatf(
-              "cmd_report_race: seed %0d, ch %0d the STOP meets the %s %0d clocks from its CH_STATUS change and the start event %0d",
-              env.seed,
-              race_ch,
-              race_name(
-                  kind
-              ),
-              race_lead[kind],
-              race_lead[RACE_START]
-              ));
-      end
-    end
+    race_switch_check();
     $display("cmd_report_race: %0d lost decisions overtaken by the STOP", race_overtakes);
     drain();
     check_dropped();
