@@ -333,17 +333,11 @@ are listed in `dv/known_failures.txt`.
 - The record path is proven with source queues of one record for framing,
   order and channel order at the port, because the solver does not decide
   queues of two since the order queue was added.
-- `top_cmd_report_race` and `top_cmd_report_race_open` fail. The test
-  places each report's clock by the records and requires every report kind
-  to switch from "STOP first" to "report first" at the same distance before
-  its CH_STATUS change. A probe of the design shows that a STOP on a
-  report's own clock wins for every kind, and that CH_STATUS shows the new
-  state two clocks later. A STOP one clock after a start event or a track
-  decision is accepted in the new state and drops that record by
-  generation, as interface sections 5.4 and 12 allow, while a lock-lost
-  record ends its run and is kept. The records therefore switch one clock
-  later for start and track than for a loss. The test's expectation goes
-  beyond the specification and is being corrected; the design is unchanged.
+- `top_cmd_report_race` checks the switch of start events and track
+  decisions against their CH_STATUS change only from below. A STOP one clock
+  after either report is accepted in the new state and drops the report's
+  record by generation, as interface sections 5.4 and 12 allow, and the
+  specification gives no record latency that would bound it from above.
 - A STOP that completes on the clock right after a START_ACQ's started
   event drops the started record together with the rest of the run, so
   software sees a stopped record without a started one. Interface section
