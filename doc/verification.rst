@@ -734,7 +734,7 @@ accepted miss that is met again is reported for removal.
 
 The figures below come from every test of ``make test`` on seed 1, as
 ``make coverage`` reported them in a run of ``bash .ci/run`` on a clean
-clone. The design reaches 4,572 of 4,609 lines and 876 of 894 branches.
+clone. The design reaches 4,606 of 4,643 lines and 880 of 898 branches.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -753,7 +753,7 @@ clone. The design reaches 4,572 of 4,609 lines and 876 of 894 branches.
      - 100.0%
    * - ctrl
      - 99.9%
-     - 98.4%
+     - 98.5%
    * - freq
      - 98.6%
      - 96.1%
