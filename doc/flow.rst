@@ -233,7 +233,7 @@ slice of a repeated array. Hold is repaired with the flow's default margin
 of 0 ps, except for ``interp_dll``, which is repaired with 5 ps
 (``PNR_HOLD_MARGIN_interp_dll``) because its register file's write data
 comes straight from registers and ended 1.6 ps short of the 50 ps hold after
-extraction. The layout units are listed below.
+extraction. With the margin it still ends 1.5 ps short. The layout units are listed below.
 
 .. list-table:: Layout units
    :header-rows: 1

@@ -267,7 +267,9 @@ unit, parasitics extracted from the routing and power at the slow corner
 with the tool's default switching activity. The figures are printed by
 `make pnr-report`. Detailed route took about an hour per 10,000 cells on
 the shared machine, so only the units below have been laid out in this
-release.
+release. Every unit laid out meets setup with margin and ends without DRC
+violations. Three units with register files end a few ps short of hold at
+the fast corner (see Known issues).
 
 | Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -277,6 +279,9 @@ release.
 | jump (glj_jump) | 3,729 | 9,053 | 41.2 % | 0 | +1,161 / 0 | +46 | 0 | 3.58 | `make pnr-jump` |
 | acq_peaks (glj_acq_peaks) | 491 | 1,150 | 42.7 % | 0 | +1,331 / 0 | +32 | 0 | 0.42 | `make pnr-acq_peaks` |
 | acq_decide (glj_acq_decide) | 1,691 | 4,081 | 41.4 % | 0 | +727 / 0 | +30 | 0 | 3.94 | `make pnr-acq_decide` |
+| acq_energy (glj_acq_energy) | 2,029 | 4,981 | 40.7 % | 2 | +1,206 / 0 | −6 (miss) | 0 | 12.80 | `make pnr-acq_energy` |
+| interp_dll (glj_dll) | 1,076 | 2,615 | 41.2 % | 2 | +946 / 0 | −2 (miss) | 0 | 6.67 | `make pnr-interp_dll` |
+| freq_fll (glj_fll) | 1,630 | 3,866 | 42.2 % | 4 | +848 / 0 | +5 | 0 | 13.10 | `make pnr-freq_fll` |
 
 ## Known issues
 
@@ -345,17 +350,26 @@ are listed in `dv/known_failures.txt`.
 - Hold at the fast corner after floorplan is −2 ps in both builds, with an
   ideal clock and before any hold repair. The layout runs repair hold after
   the clock tree.
-- Layout: only head, track and agc have been laid out (`make pnr-head`,
-  `make pnr-track`, `make pnr-agc`). Detailed route took about an hour per
-  10,000 cells on the shared machine, and the other layout units of
-  syn/pnr.mk (jump, nco, ctrl, the interpolator, frequency and acquisition
-  submodules) have not been run. Their synthesis figures are in the table above. track ends
-  with −0.55 ps of hold slack at BC at a register file's write data (best
-  figure, shown as −1), because extraction after detailed route moved three
-  paths that the clock tree step had repaired to zero by less than 1 ps. A
-  second attempt with a hold margin of 20 ps stopped in the clock tree step
-  at the resizer's buffer limit (2,315 hold buffers), so the flow keeps the
-  default margin.
+- Layout: nine of the seventeen layout units have been laid out (the table
+  in the Layout section). nco, ctrl, interp_halfband, interp_farrow,
+  freq_input, freq_segment, freq_finalise and acq_corr have not been run,
+  because detailed route took about an hour per 10,000 cells on the shared
+  machine. Their synthesis figures are in the synthesis section.
+- Layout hold at the fast corner: three units end short of hold at a
+  register file's input, where the data comes from a register without logic
+  and the register file asks for 50 ps of hold. The clock tree step repairs
+  these paths against estimated parasitics, and the extraction after
+  detailed route moves them by a few ps.
+  - track: −0.55 ps (shown as −1). A second attempt with a hold margin of
+    20 ps stopped in the clock tree step at the resizer's buffer limit
+    (2,315 hold buffers), so it keeps the default margin.
+  - interp_dll: −1.6 ps at the default margin, −1.5 ps with a margin of
+    5 ps (183 hold buffers), which `make pnr-interp_dll` keeps.
+  - acq_energy: −6.3 ps at the default margin, at the write data of its
+    peak-order register file. A second attempt with a 10 ps margin had not
+    finished at this release.
+  Repairing hold after detailed route, with extracted parasitics, is the
+  remaining step.
 - One mutant (m01) is waived: the mutated half-band declares zero-length
   arrays, which slang refuses, so eqy cannot read it.
 - The units nco, track, the top level and the common cells drew no row of
