@@ -334,7 +334,12 @@ search (section 11).
 ====================
 
 This section defines what the block computes from a channel's samples. The
-reference model computes the same in double precision.
+real-valued definitions give the ideal values. The block computes them in
+fixed point with the rounding given at the end of sections 6.1 to 6.3, and a
+model that rounds at the same points, in double precision elsewhere, gets
+the same integers. In those rules every quantity is an integer, every
+product is exact, no intermediate wraps, and floor(v / 2^k) rounds towards
+minus infinity, as an arithmetic right shift does.
 
 6.1 Upsampling and interpolation
 --------------------------------
@@ -361,6 +366,30 @@ m_0 = floor(p) and mu = p - m_0, and y_j = u[m_0 + j] for j = -1..2::
 The interpolation at four samples per chip removes the early-late bias that
 a cubic at two samples per chip has with the 0.22 roll-off pulse.
 
+In fixed point, U[m] is u[m] in units of 2^-2 (19 bits signed). The odd
+samples are rounded half up, with the integer coefficients H_k = 2^16 h_k::
+
+   U[2n]   = 4 x[n]
+   U[2n+1] = floor((sum_{k=0}^{3} H_k (x[n-k] + x[n+1+k]) + 2^13) / 2^14)
+
+The fraction mu is truncated to 16 bits, M = floor(2^16 mu), from the exact
+p of section 6.2. With Y_j = U[m_0 + j], the coefficients are kept as
+W_i = 24 c_i, mu/6 as G in units of 2^-20 and the value as T in units of
+2^-4. T is rounded half up to V, the value in units of the input LSB::
+
+   W_3 = Y_2 - Y_-1 + 3 (Y_0 - Y_1)
+   W_2 = 3 (Y_-1 + Y_1) - 6 Y_0
+   W_1 = 6 Y_1 - Y_2 - 3 Y_0 - 2 Y_-1
+   H_2 = floor(W_3 M / 2^16) + W_2
+   H_1 = floor(H_2 M / 2^16) + W_1
+   G   = floor((174763 M + 2^15) / 2^16)
+   T   = floor(H_1 G / 2^18) + 4 Y_0
+   V   = floor((T + 2^3) / 2^4)
+
+The constant 174763 is 2^20/6 rounded to nearest. V is saturated to 18 bits
+signed (-2^17 to 2^17 - 1). The I and Q components are computed separately
+by the same rule.
+
 6.2 Chips, early, prompt and late
 ---------------------------------
 
@@ -378,6 +407,13 @@ from c_1: the first 256 form segment 0, the next 256 segment 1, and so on.
 The chip numbered 128 within a segment is its middle chip, and the time of
 its centre, t_mid, is kept for the segment.
 
+The time t_c is exact as an integer number of 2^-24 sample, because phi_S
+has 16 fraction bits and r is a multiple of 2^-24 (section 7.3). The offset
+2d is CH_SPACING/32 sample, so p = 2 t_c - CH_SPACING/16, 2 t_c and
+2 t_c + CH_SPACING/16 are exact for E_c, P_c and L_c, and mu is truncated
+from them as in section 6.1. E_c, P_c and L_c are the 18-bit values V. The
+middle-chip time is kept truncated to 2^-16 sample, floor(2^16 t_mid) 2^-16.
+
 6.3 Derotation
 --------------
 
@@ -393,6 +429,35 @@ that evaluates it:
 In acquire, every input sample x[n] is derotated with theta_n and passed to
 the acquisition capture.
 
+In fixed point, theta is exact modulo 2^32. It is rounded half up to a
+20-bit phase Phi with quadrant q and offset o, and the cosine C and sine S
+(units of 2^-17) come from a quarter-wave table with linear interpolation.
+For a quadrant Q, the table value W(Q) is formed from o::
+
+   Phi  = floor((theta + 2^11) / 2^12) mod 2^20
+   q    = floor(Phi / 2^18),   o = Phi mod 2^18
+   a    = o for even Q,   a = 2^18 - o for odd Q
+   k    = floor(a / 2^10),   f = a mod 2^10
+   W(Q) = A_k + floor((B_k f + 2^15) / 2^16)
+
+Then S = W(q) for q < 2 and S = -W(q) otherwise, and C = W(q') for q' < 2
+and C = -W(q') otherwise, with q' = (q + 1) mod 4. The table holds
+A_k = round(2^17 sin(pi k / 512)) for k = 0..256 and
+B_k = round(2^23 (sin(pi (k+1) / 512) - sin(pi k / 512))) for k = 0..255,
+with B_256 = 0. Computed in double precision, no entry lies within
+5 · 10^-4 of a rounding tie. C and S lie within ±2^17 and within 2 LSB of
+2^17 cos(2 pi theta 2^-32) and 2^17 sin(2 pi theta 2^-32).
+
+The derotated components, for E_c = E_I + j E_Q, are rounded half up to the
+input LSB and saturated to 18 bits signed (-2^17 to 2^17 - 1)::
+
+   E'_I = floor((E_I C + E_Q S + 2^16) / 2^17)
+   E'_Q = floor((E_Q C - E_I S + 2^16) / 2^17)
+
+P'_c and L'_c follow the same rule, and in acquire x[n] takes the place of
+E_c. With 16-bit samples neither saturation is reached, because each
+component of v stays below 1.25 · 51,154 < 2^16.
+
 6.4 Correlation
 ---------------
 
@@ -402,7 +467,9 @@ For each segment j of the channel
    L_j = sum_c L'_c conj(c_c),
 
 over the segment's 256 chips, where c_c is the pilot chip at the chip's code
-index (c mod P).
+index (c mod P). The sums are exact. Each component of a term is
+±E'_I ± E'_Q, so every component of a sum stays within ±2^26, inside the
+28-bit range of section 7.1.
 
 7. Loops and measurements
 =========================
