@@ -13,9 +13,10 @@ code phase of the pilot, its carrier frequency by phase-slope regression over
 up to 150 segments of 256 chips, and its level, and it closes an AGC loop in
 1/64 dB steps through the channelizer that feeds it. All 32 channels share one
 input stream at up to one sample per clock at 384 MHz. The block is written in
-SystemVerilog for the ASAP7 flow. This is release 1.0 of the block. Both
-shipped builds meet the 384 MHz clock at the slow corner after synthesis and
-floorplan (`make synth`).
+SystemVerilog for the ASAP7 flow. Both shipped builds meet the 384 MHz clock
+at the slow corner after synthesis and floorplan (`make synth`). No release
+version is named yet, because the layout of every unit is still open (see
+Known issues).
 
 ## Block diagram
 
@@ -106,8 +107,8 @@ The interface, registers and record formats are specified in
 
 ## Builds
 
-Release 1.0 ships the two builds listed below. Both report VERSION
-0x00010000, and the BUILD register tells them apart.
+The two shipped builds are listed below. Both report the same VERSION
+value, and the BUILD register tells them apart.
 
 | Build | Parameters | BUILD | RAM macros | Content |
 |---|---|---|---|---|
@@ -171,7 +172,7 @@ doc/interface.rst.
 
 ## Results
 
-The use-case figures are from seed 1 on the reset loop gains of this release.
+The use-case figures are from seed 1 on the reset loop gains.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -266,8 +267,8 @@ output delays of 30 % of the period (5 % for hold) on every port of the
 unit, parasitics extracted from the routing and power at the slow corner
 with the tool's default switching activity. The figures are printed by
 `make pnr-report`. Detailed route took about an hour per 10,000 cells on
-the shared machine, so only the units below have been laid out in this
-release. Every unit laid out meets setup with margin and ends without DRC
+the shared machine, so only the units below have been laid out so far.
+Every unit laid out meets setup with margin and ends without DRC
 violations. Three units with register files end a few ps short of hold at
 the fast corner (see Known issues).
 
