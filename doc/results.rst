@@ -378,10 +378,11 @@ length.
 At DLL gains of 4,096 and 16,384, ``make uc2 ACC_PLUSARGS="+dll_kp=4096
 +dll_ki=16384"`` finds two records whose frequency differs from the model's
 by more than T_N (8.7 NCO units at N = 150). They are listed below (seed 1,
--17 dB, frequencies in 2^-40 cycle per sample). Every other record of that
-run agrees, and with DLL_KP at 2,048 and DLL_KI at its reset value the same
-run is clean, its two-ray records within 7.8 NCO units of the model. The
-cause has not been traced, and neither difference occurs at the reset gains.
+-17 dB, frequencies in 2^-40 cycle per sample, model with the CORDIC of
+section 7.1 of the specification). Every other record of that run agrees,
+and with DLL_KP at 2,048 and DLL_KI at its reset value the same run is
+clean, its two-ray records within 7.8 NCO units of the model. Neither
+difference occurs at the reset gains.
 
 .. list-table:: Records beyond the frequency tolerance at DLL gains of 4,096 and 16,384
    :header-rows: 1
@@ -392,13 +393,87 @@ cause has not been traced, and neither difference occurs at the reset gains.
      - Difference
    * - ``uc2_0``, single ray, trial 17, channel 17, interval 0, ``S_ref``
        56,616
-     - 17,432,914.5
+     - 17,432,928.3
      - 17,430,260
      - 10.4 NCO units
    * - ``uc2_tworay``, trial 20, channel 20, interval 1, ``S_ref`` 133,411
-     - 117,724,887.3
+     - 117,724,868.1
      - 117,727,307
      - 9.5 NCO units
+
+Both records were traced as in section 1.1. The design's sums at the input
+of ``glj_freq`` and its angles, magnitudes, discriminators, DLL rates and FLL
+corrections were logged per segment next to the model's, from a probe build
+of the testbench that is not kept in the repository. Each difference starts
+from one early or late magnitude in interval 0 that rounds the other way. Up
+to that segment the chip times and DLL rates of the design and the model are
+equal, and their early and late magnitudes before the rounding differ by
+0.0046 LSB RMS (0.015 LSB at most), as expected from the rounding of the
+design's chips. The two crossings are listed below, with the
+discriminator in units of 2^-15 and the rate, which takes effect two
+segments later, in units of 2^-24 sample per chip.
+
+.. list-table:: First magnitude rounding the other way
+   :header-rows: 1
+
+   * - Channel, segment
+     - Magnitude
+     - Design before rounding
+     - Model before rounding
+     - Discriminator, design and model
+     - Rate, design and model
+   * - 17, segment 165
+     - Early
+     - 180.49914 (180)
+     - 180.50152 (181)
+     - -183, -274
+     - -117, -209
+   * - 20, segment 106
+     - Late
+     - 113.49898 (113)
+     - 113.50313 (114)
+     - -984, -840
+     - -849, -703
+
+A rate step of about 90 units moves the chips of the next segment by
+1.4e-3 sample at DLL_KP = 4,096, four times as far as at the reset gains.
+
+* Channel 17. From segment 167 the design's chips lie up to 0.0037 sample
+  later than the model's, magnitudes in segments 169 and 172 to 181 then
+  round the other way as well, and by segment 180 the chips lie 0.013
+  sample earlier. Segment 176 (j = 143 in the interval) is a fade, with a
+  prompt magnitude of 8 LSB and early and late magnitudes of 28 and 24, and
+  its angle moves by 311 LSB. This segment alone moves F by -9.7 NCO units,
+  and segments 179 and 180 (64 and 41 LSB) by a further -3.4 units. The segments from 165 on move F by -10.5 units in all. The FLL
+  corrections in force differ by 8 units from the pull-in floors, which F
+  offsets to within 0.1 unit as section 3.2 of the verification plan
+  expects.
+* Channel 20 (two rays). The crossing lies in interval 0, whose record
+  agrees within 0.9 NCO units. The loops stay apart, and further crossings
+  in segments 190, 227, 292, 298, 302, 304 and 313 leave the design's chips
+  0.0012 to 0.0018 sample later over segments 198 to 228 and 0.0013 to
+  0.0050 sample earlier over segments 294 to 310. On two rays the prompt
+  angle follows the timing, so the angles of these segments move by up to
+  37 and 34 LSB against the offset of 6 LSB that the other segments share,
+  with opposite signs at the two ends of the interval. Both groups move F
+  the same way, by 9.5 units in all, with no segment contributing more than
+  0.7 unit. The FLL corrections differ by 3 units, which F
+  offsets.
+
+With the model made to round just these two magnitudes as the design does
+(a local change, not kept), no later early or late magnitude rounds
+differently. The
+record of channel 17 then differs from the model's by 0.01 NCO units and
+that of channel 20 by 0.13 units, and both runs are clean.
+
+Both records therefore follow from the rounding of the interpolated and
+derotated chips, which sections 6.1 to 6.3 of the specification leave open.
+Neither the design nor the model is wrong by the specification, and T_N is
+not widened. The higher gains carry a one-LSB difference of an early or late
+magnitude four times as far into the chip times, and a faded or two-ray
+prompt sum turns that timing into angle. The sums can agree to the unit only
+once the specification fixes the rounding of the interpolator, the NCO sine
+and cosine and the derotation, and the model follows it.
 
 5. Runs
 =======
