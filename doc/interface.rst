@@ -607,11 +607,16 @@ restarts I at zero: the first discriminator of a new generation, or a
 segment 0 that does not follow the same run's segment 65,535.
 
 With the reset gains (section 9.1) and a pull-in of 32 segments, a code
-Doppler of ±10 ppm leaves a mean lag of about 0.03 chip over the first track
-interval and 0.002 chip over the second. The coherent residual of
-section 7.5 corrects such a lag on long codes, but not fully on a truncated
-period of a few chips, whose correlation differs from the one DISC_GAIN
-assumes.
+Doppler of ±10 ppm on a long code leaves a lag of about 0.017 chip when track
+starts and a mean lag below 0.001 chip over the first track interval. The
+discriminator and the coherent residual of section 7.5 both scale with the
+slope of the code's correlation, and DISC_GAIN assumes the slope of a long
+code. A code truncated to a few chips can have a smaller slope. At a period
+of 3 chips it is about a third of a long code's for six of the nine degree-2
+seed pairs (0.33 in the discriminator, 0.34 in the residual), and at a
+period of 5 chips it falls to 0.22 and 0.23. The loop then settles more
+slowly, and the residual removes only that share of a lag and of the loop's
+noise.
 
 7.4 FLL
 -------
@@ -831,12 +836,12 @@ global registers are listed below.
    * - 0x024
      - DLL_KP
      - RW
-     - 1024
+     - 2048
      - [15:0]
    * - 0x028
      - DLL_KI
      - RW
-     - 4096
+     - 32768
      - [15:0]
    * - 0x02C
      - FLL_KP_PULLIN

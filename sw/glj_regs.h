@@ -76,8 +76,8 @@
 #define GLJ_VERSION_VALUE             0x00010000u
 
 #define GLJ_INTERVAL_N_RESET          150u
-#define GLJ_DLL_KP_RESET              1024u
-#define GLJ_DLL_KI_RESET              4096u
+#define GLJ_DLL_KP_RESET              2048u
+#define GLJ_DLL_KI_RESET              32768u
 #define GLJ_FLL_KP_PULLIN_RESET       4096u
 #define GLJ_FLL_KI_PULLIN_RESET       4096u
 #define GLJ_FLL_KP_TRACK_RESET        32768u

@@ -65,8 +65,8 @@ localparam int unsigned CMD_STOP = 32'h4;
 
 // Reset values
 localparam int unsigned RST_INTERVAL_N = 150;
-localparam int unsigned RST_DLL_KP = 1024;
-localparam int unsigned RST_DLL_KI = 4096;
+localparam int unsigned RST_DLL_KP = 2048;
+localparam int unsigned RST_DLL_KI = 32768;
 localparam int unsigned RST_FLL_KP_PULLIN = 4096;
 localparam int unsigned RST_FLL_KI_PULLIN = 4096;
 localparam int unsigned RST_FLL_KP_TRACK = 32768;

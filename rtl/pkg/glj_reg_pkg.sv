@@ -90,8 +90,8 @@ package glj_reg_pkg;
   localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
 
   localparam logic [APB_DATA_W-1:0] INTERVAL_N_RESET = 32'd150;
-  localparam logic [APB_DATA_W-1:0] DLL_KP_RESET = 32'd1024;
-  localparam logic [APB_DATA_W-1:0] DLL_KI_RESET = 32'd4096;
+  localparam logic [APB_DATA_W-1:0] DLL_KP_RESET = 32'd2048;
+  localparam logic [APB_DATA_W-1:0] DLL_KI_RESET = 32'd32768;
   localparam logic [APB_DATA_W-1:0] FLL_KP_PULLIN_RESET = 32'd4096;
   localparam logic [APB_DATA_W-1:0] FLL_KI_PULLIN_RESET = 32'd4096;
   localparam logic [APB_DATA_W-1:0] FLL_KP_TRACK_RESET = 32'd32768;
