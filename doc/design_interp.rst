@@ -499,8 +499,12 @@ resulting loops are listed below.
    * - DLL_KP, DLL_KI
      - Natural frequency
      - Damping
-     - Peak lag at 10 ppm and 0 dB
-   * - 1024, 4096 (reset)
+     - Peak lag at 10 ppm without noise
+   * - 2048, 32768 (reset)
+     - 0.061 rad per segment (146 Hz)
+     - 0.49
+     - 0.025 chip
+   * - 1024, 4096
      - 0.022 rad per segment (52 Hz)
      - 0.69
      - 0.056 chip
@@ -511,20 +515,31 @@ resulting loops are listed below.
    * - 2048, 16384
      - 0.043 rad per segment (103 Hz)
      - 0.69
-     - 0.034 chip
+     - 0.029 chip
 
-At 10 ppm the integrator must reach 2 x 10^-5 sample per chip (335 LSB of
-the rate), and the discriminator is linear only within the half-spacing. With
-gains of 256 and 200 the loop stays outside that range for tens of
-milliseconds. The coherent residual of the record removes such a lag on long
-codes, but not on a truncated short period, whose correlation differs from
-the one DISC_GAIN assumes. The reset gains were raised for that reason.
+The rate takes effect two segments after its discriminator, which lowers the
+damping of the reset loop to about 0.46. At 10 ppm the integrator must reach
+2 x 10^-5 sample per chip (335 LSB of the rate), and the discriminator is
+linear only within the half-spacing. With gains of 256 and 200 the loop stays
+outside that range for tens of milliseconds.
 
-Wider loops shorten the lag further but follow the noise more closely. With
-DLL_KP = 2048 the design and the model part by up to 11 NCO units on the
-two-ray records at -17 dB, because the CORDIC magnitudes may differ by one
-LSB and the proportional path turns that into a rate step. The tolerance of
-the record comparison is 8.7 units, so the reset gains stay at 1024 and 4096.
+The reset gains were chosen for codes truncated to a few chips. The discriminator
+and the coherent residual of the record both scale with the slope of the
+code's correlation, and DISC_GAIN assumes the slope of a long code. For six
+of the nine degree-2 seed pairs at a period of 3 chips that slope is about a
+third, so the loop runs at a third of its gain and the residual removes only
+a third of the lag. With gains of 1024 and 4096 such a channel at -10 ppm
+missed by 0.092 chip in its first interval (``make corners``). With 2048 and
+32768 a long code lags by 0.017 chip when track starts, and without noise
+the weakest period-3 code keeps a mean lag of 0.004 chip over the first
+interval, of which the residual removes a third.
+
+Wider loops follow the noise more closely, but on a long code the residual
+removes that jitter from the record. The proportional path also turns a
+one-LSB difference of an early or late magnitude between the design and the
+model into a rate step, which moves the chips of the later segments about
+twice as far at DLL_KP = 2048 as at 1024. Section 3.2 of the verification
+plan gives the effect on the record comparison.
 
 7. Implementation
 =================

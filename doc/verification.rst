@@ -339,10 +339,11 @@ a rounding point, which holds for a fraction of about 1.5e-4 · M of the
 values. At -17 dB and the AGC setpoint, where \|E_j\| and \|L_j\| are about
 140, that is 2 % of the early and of the late magnitudes. One LSB on
 \|E_j\| or \|L_j\| moves D_j by up to 1 / (\|E_j\| + \|L_j\|), which moves
-the chip times of the later segments by about 4.5e-4 sample with the reset
-gains, and the RRC-shaped noise then moves their phases by about 2e-5 turn
-RMS. After a level step down the magnitudes fall to a few LSB until the AGC
-has corrected the gain, and one LSB then moves D_j by 0.1 or more.
+the chip times of the later segments by about 8.9e-4 sample with the reset
+gains (up to 1.1e-3 sample once the integrator has added its share), and the
+RRC-shaped noise then moves their phases by 4e-5 to 5e-5 turn RMS. After a
+level step down the magnitudes fall to a few LSB until the AGC has corrected
+the gain, and one LSB then moves D_j by 0.1 or more.
 
 T_N and the lock decisions leave such a crossing out, as they leave out
 segments whose sums are too small for the 1e-5 turn bound, and no tolerance
