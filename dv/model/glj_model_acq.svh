@@ -13,7 +13,9 @@ class glj_model_acq;
   localparam real SQRT2 = 1.4142135623730951;
   localparam int unsigned MAX_PERIOD = 32'h0010_0000;
 
-  // Derotation rounding in input LSB, and the NCO amplitude error
+  // Margin of a derotated component at a quantiser step, in input LSB and
+  // relative. The derotation is modelled bit for bit, so the margin only
+  // widens the comparison.
   localparam real DEROTATION_LSB = 1.0;
   localparam real DEROTATION_RELATIVE = 4.0e-5;
 
@@ -132,7 +134,7 @@ class glj_model_acq;
     foreach (unsure[b]) unsure[b] = 0;
     for (int m = 0; m < CAPTURE_SAMPLES; m++) begin
       phase = (capture_index + 32'(m) - start_index) * 32'(nco_freq);
-      x = c_mul(c_make(real'(raw_i[m]), real'(raw_q[m])), c_rotor(real'(phase) / TWO_POW_32));
+      x = chip_cplx(glj_model_chip::derotate(chip_make(longint'(raw_i[m]), longint'(raw_q[m])), phase));
       magnitude = c_abs(x);
       cap_i[m] = quantise(x.re, magnitude, moved);
       if (moved) unsure[m/COHERENT_SAMPLES]++;

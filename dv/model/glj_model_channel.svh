@@ -38,8 +38,8 @@ class glj_model_channel;
   bit trace;
   seg_trace_t trace_log[$];
 
-  // Exact angle and magnitudes rounded to nearest instead of the CORDIC, for
-  // the self-test of the loops on clean input
+  // Chips in double precision, exact angle and magnitudes rounded to nearest
+  // instead of the CORDIC, for the self-test of the loops on clean input
   bit exact_angles;
 
   // ==========================================================================
@@ -92,12 +92,12 @@ class glj_model_channel;
 
   int unsigned start_index;
   longint rel;
-  cplx_t history[HISTORY];
-  real theta;
+  glj_model_chip chips;
+  int unsigned nco_phase;
   real fll_now;
   real fll_used;
-  real half_spacing;
-  real tau_next;
+  longint spacing_offset;
+  longint chip_time_next;
   longint chip_count;
 
   // Segment accumulation
@@ -146,6 +146,7 @@ class glj_model_channel;
     fll_en = fll_enable;
     exact_angles = 0;
     code = new();
+    chips = new();
     agc = new(channel);
     arm_window = 96;
     reset();
@@ -529,7 +530,6 @@ class glj_model_channel;
   function void begin_run();
     glj_exp_record rec;
     int unsigned first_chip;
-    real start_phase;
 
     armed = 0;
     state = ST_PULLIN;
@@ -540,17 +540,18 @@ class glj_model_channel;
     records.push_back(rec);
 
     // First chip and its centre
-    start_phase = real'(cfg.start_chip) + real'(cfg.start_frac) / PHASE_SCALE;
     first_chip = cfg.start_chip + ((cfg.start_frac != 0) ? 1 : 0);
-    tau_next = 2.0 * (real'(first_chip) - start_phase);
+    chip_time_next = (((cfg.start_frac != 0) ? (64'sd1 <<< START_FRAC_BITS) : 64'sd0) -
+                      longint'(cfg.start_frac)) <<< (CHIP_TIME_BITS - START_FRAC_BITS + 1);
     code.configure(cfg);
     code.jump(first_chip);
 
-    foreach (history[k]) history[k] = c_make(0.0, 0.0);
+    chips.restart();
+    chips.exact = exact_angles;
     rel = 0;
-    theta = 0.0;
+    nco_phase = 0;
     fll_now = 0.0;
-    half_spacing = 2.0 * real'(cfg.spacing) / 64.0;
+    spacing_offset = longint'(cfg.spacing) <<< SPACING_SHIFT;
     chip_count = 0;
     clear_segment();
 
@@ -596,72 +597,22 @@ class glj_model_channel;
   endfunction
 
   // ==========================================================================
-  // Interpolation
-  // ==========================================================================
-
-  function cplx_t x_at(longint k);
-    if (k < 0 || k >= rel) return c_make(0.0, 0.0);
-    return history[k[HISTORY_BITS-1:0]];
-  endfunction
-
-  // Upsampled sequence at four samples per chip
-  function cplx_t u_at(longint m);
-    cplx_t  sum;
-    longint n;
-    if (m % 2 == 0) return x_at(m / 2);
-    n   = (m - 1) / 2;
-    sum = c_make(0.0, 0.0);
-    for (int k = 0; k < 4; k++) begin
-      sum = c_add(
-          sum,
-          c_scale(
-              c_add(x_at(n - longint'(k)), x_at(n + 1 + longint'(k))), HALF_BAND[k] / 65536.0)
-      );
-    end
-    return sum;
-  endfunction
-
-  function cplx_t v_at(real t);
-    real p;
-    longint m0;
-    real mu;
-    cplx_t y_m1;
-    cplx_t y_0;
-    cplx_t y_1;
-    cplx_t y_2;
-    cplx_t c1;
-    cplx_t c2;
-    cplx_t c3;
-    p = 2.0 * t;
-    m0 = longint'($floor(p));
-    mu = p - real'(m0);
-    y_m1 = u_at(m0 - 1);
-    y_0 = u_at(m0);
-    y_1 = u_at(m0 + 1);
-    y_2 = u_at(m0 + 2);
-    c3 = c_add(c_scale(c_sub(y_2, y_m1), 1.0 / 6.0), c_scale(c_sub(y_0, y_1), 0.5));
-    c2 = c_sub(c_scale(c_add(y_m1, y_1), 0.5), y_0);
-    c1 = c_sub(c_sub(c_sub(y_1, c_scale(y_2, 1.0 / 6.0)), c_scale(y_0, 0.5)),
-               c_scale(y_m1, 1.0 / 3.0));
-    return c_add(c_scale(c_add(c_scale(c_add(c_scale(c3, mu), c2), mu), c1), mu), y_0);
-  endfunction
-
-  // ==========================================================================
   // Per-sample run
   // ==========================================================================
 
   function void run_sample(cplx_t x);
     longint due;
-    history[rel[HISTORY_BITS-1:0]] = x;
+    chips.push(int'(x.re), int'(x.im));
     rel++;
     if (abs_real(x.re) > input_peak) input_peak = abs_real(x.re);
     if (abs_real(x.im) > input_peak) input_peak = abs_real(x.im);
 
     // Chip due on this sample
-    due = longint'($floor(tau_next)) + longint'(EVAL_DELAY);
+    due = cordic_floor(chip_time_next, CHIP_TIME_BITS) + longint'(EVAL_DELAY);
     fll_used = fll_now;
     if (due < rel - 1) begin
-      $error("model ch %0d: chip at %f missed on sample %0d", ch, tau_next, rel - 1);
+      $error("model ch %0d: chip at %f missed on sample %0d", ch, chip_time(chip_time_next),
+             rel - 1);
     end
     if (due == rel - 1) begin
       chip(rel - 1);
@@ -669,40 +620,37 @@ class glj_model_channel;
 
     // NCO advance after the sample
     if (state == ST_PULLIN || state == ST_TRACK) begin
-      theta = theta + (real'(cfg.nco_freq) + fll_used) / TWO_POW_32;
-      theta = theta - $floor(theta);
+      nco_phase += 32'(cfg.nco_freq) + 32'(longint'(fll_used));
     end
   endfunction
 
   function void chip(longint sample_rel);
-    cplx_t rotor;
     cplx_t pilot;
     cplx_t early;
     cplx_t prompt;
     cplx_t late;
     int unsigned position;
-    real tau;
+    longint now;
     longint next_segment;
 
-    tau = tau_next;
+    now = chip_time_next;
     position = 32'(chip_count % longint'(SEGMENT_CHIPS));
-    rotor = c_rotor(theta);
     pilot = code.value();
-    early = c_mul(v_at(tau - half_spacing), rotor);
-    prompt = c_mul(v_at(tau), rotor);
-    late = c_mul(v_at(tau + half_spacing), rotor);
+    early = chips.value_at(2 * now - spacing_offset, nco_phase);
+    prompt = chips.value_at(2 * now, nco_phase);
+    late = chips.value_at(2 * now + spacing_offset, nco_phase);
     acc_early = c_add(acc_early, c_mul_conj(early, pilot));
     acc_prompt = c_add(acc_prompt, c_mul_conj(prompt, pilot));
     acc_late = c_add(acc_late, c_mul_conj(late, pilot));
     if (position == MIDDLE_CHIP) begin
-      mid_time = tau;
+      mid_time = real'(cordic_floor(now, CHIP_MID_DROP)) / PHASE_SCALE;
       mid_chip = code.chip;
     end
     code.step();
     chip_count++;
 
     if (position == SEGMENT_CHIPS - 1) begin
-      segment_end(sample_rel, tau);
+      segment_end(sample_rel, chip_time(now));
       if (!(state == ST_PULLIN || state == ST_TRACK)) return;
       if (fll_table.exists(longint'(segment) - 1)) begin
         fll_now = fll_table[longint'(segment)-1];
@@ -713,14 +661,19 @@ class glj_model_channel;
     // Next chip centre with the rate in force for it
     next_segment = chip_count / longint'(SEGMENT_CHIPS);
     if (rate_table.exists(next_segment)) rate_now = rate_table[next_segment];
-    tau_next = tau + 2.0 + rate_now;
+    chip_time_next = now + 2 * CHIP_TIME_ONE + longint'(rate_now * real'(CHIP_TIME_ONE));
+  endfunction
+
+  // Chip time in samples from the start sample
+  function real chip_time(longint units);
+    return real'(units) / real'(CHIP_TIME_ONE);
   endfunction
 
   // ==========================================================================
   // Segment path
   // ==========================================================================
 
-  function void segment_end(longint sample_rel, real tau_last);
+  function void segment_end(longint sample_rel, real time_last);
     cordic_t early;
     cordic_t prompt;
     cordic_t late;
@@ -859,23 +812,23 @@ class glj_model_channel;
       state = ST_TRACK;
       rec = new_event(EV_TRACK, last_index, 32'(seg));
       rec.segment_care = 1;
-      rec.index_time = tau_last - $floor(tau_last);
+      rec.index_time = time_last - $floor(time_last);
       records.push_back(rec);
     end else if (!track_decided && seg >= longint'(loop.pullin_limit)) begin
-      enter_lost(last_index, seg, tau_last);
+      enter_lost(last_index, seg, time_last);
     end else if (track_decided && lock_count == 0) begin
-      enter_lost(last_index, seg, tau_last);
+      enter_lost(last_index, seg, time_last);
     end
 
     segment++;
     clear_segment();
   endfunction
 
-  function void enter_lost(int unsigned last_index, longint seg, real tau_last);
+  function void enter_lost(int unsigned last_index, longint seg, real time_last);
     glj_exp_record rec;
     rec = new_event(EV_LOCK_LOST, last_index, 32'(seg));
     rec.segment_care = 1;
-    rec.index_time = tau_last - $floor(tau_last);
+    rec.index_time = time_last - $floor(time_last);
     records.push_back(rec);
     gen = (gen + 1) % 16;
     state = ST_LOST;

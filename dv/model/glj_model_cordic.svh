@@ -147,10 +147,8 @@ function automatic cordic_t cordic_vector(longint re, longint im);
   return result;
 endfunction
 
-// The design's sums are integers, but the specification leaves open how the
-// interpolator and the derotation round each chip, so the model cannot form
-// the design's own integer. It takes the nearest integer to its exact sum,
-// which is unbiased and lies within half a unit of it.
+// The model's sums are sums of integer chips held exactly in doubles, so the
+// rounding only matters for sums formed elsewhere, such as the self-test.
 function automatic longint sum_integer(real value);
   longint rounded;
   rounded = longint'($floor(value + 0.5));

@@ -9,6 +9,7 @@ package glj_model_pkg;
 
   `include "glj_model_types.svh"
   `include "glj_model_cordic.svh"
+  `include "glj_model_chip.svh"
   `include "glj_model_code.svh"
   `include "glj_model_acq.svh"
   `include "glj_model_agc.svh"

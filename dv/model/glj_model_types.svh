@@ -123,7 +123,6 @@ localparam real FLL_TRACK_ERROR_LIMIT = 8388607.0;
 localparam real REC_FREQ_WRAP = 1099511627776.0;
 localparam real REC_FREQ_SCALE = 256.0;
 localparam real PHASE_SCALE = 65536.0;
-localparam real HALF_BAND[4] = '{39739.0, -8869.0, 2222.0, -324.0};
 localparam real QUIET_LEVEL = 16384.0;
 localparam int FULL_SCALE_POS = 32767;
 localparam int FULL_SCALE_NEG = -32768;
@@ -260,11 +259,6 @@ function automatic real c_turns(cplx_t a);
   turns = $atan2(a.im, a.re) / TWO_PI;
   if (turns >= 0.5) turns -= 1.0;
   return turns;
-endfunction
-
-// e^{-j 2 pi theta}, theta in cycles
-function automatic cplx_t c_rotor(real theta);
-  return c_make($cos(TWO_PI * theta), -$sin(TWO_PI * theta));
 endfunction
 
 // ============================================================================

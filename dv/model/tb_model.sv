@@ -365,6 +365,86 @@ module tb_model;
   endtask
 
   // ==========================================================================
+  // Fixed-point chips of sections 6.1 to 6.3
+  // ==========================================================================
+
+  task automatic test_chip();
+    glj_model_chip chips;
+    chip_value_t value;
+    longint cosine;
+    longint sine;
+    real angle;
+    real exact;
+    real tie;
+    real worst_trig;
+    real worst_ramp;
+    int unsigned theta;
+    longint p;
+
+    // Table entries away from a rounding tie
+    tie = 1.0;
+    for (int k = 0; k <= 256; k++) begin
+      exact = 131072.0 * $sin(PI * real'(k) / 512.0);
+      if (abs_real(exact - $floor(exact) - 0.5) < tie) tie = abs_real(exact - $floor(exact) - 0.5);
+      if (k < 256) begin
+        exact = 8388608.0 * ($sin(PI * real'(k + 1) / 512.0) - $sin(PI * real'(k) / 512.0));
+        if (abs_real(exact - $floor(exact) - 0.5) < tie) tie = abs_real(exact - $floor(exact) - 0.5);
+      end
+    end
+    check(tie > 5.0e-4, $sformatf("chip: table entry %e from a tie", tie));
+
+    // Every 20-bit phase against the exact cosine and sine
+    worst_trig = 0.0;
+    for (int phase = 0; phase < (1 << 20); phase++) begin
+      theta = 32'(phase) << 12;
+      glj_model_chip::cosine_sine(theta, cosine, sine);
+      angle = TWO_PI * real'(theta) / TWO_POW_32;
+      exact = abs_real(real'(cosine) - 131072.0 * $cos(angle));
+      if (exact > worst_trig) worst_trig = exact;
+      exact = abs_real(real'(sine) - 131072.0 * $sin(angle));
+      if (exact > worst_trig) worst_trig = exact;
+      check(cosine >= -131072 && cosine <= 131072 && sine >= -131072 && sine <= 131072,
+            $sformatf("chip: phase %0d gives C %0d, S %0d", phase, cosine, sine));
+    end
+    check(worst_trig <= 2.0, $sformatf("chip: table %0.3f LSB from the exact values", worst_trig));
+
+    // Quarter and half turns
+    value = glj_model_chip::derotate(chip_make(1234, -567), 0);
+    check(value.re == 1234 && value.im == -567, "chip: derotation at phase 0");
+    value = glj_model_chip::derotate(chip_make(1234, -567), 32'h4000_0000);
+    check(value.re == -567 && value.im == -1234, "chip: derotation by a quarter turn");
+    value = glj_model_chip::derotate(chip_make(1234, -567), 32'h8000_0000);
+    check(value.re == -1234 && value.im == 567, "chip: derotation by a half turn");
+
+    // Constant input at every fraction, a ramp within one LSB
+    chips = new();
+    for (int n = 0; n < 16; n++) chips.push(-3000, 2500);
+    for (int k = 0; k < 256; k++) begin
+      p = 2 * (8 * CHIP_TIME_ONE) + longint'(k) * 65536 + 255;
+      value = chips.interpolate(p);
+      check(value.re == -3000 && value.im == 2500, $sformatf(
+            "chip: constant input gives (%0d, %0d) at %0d", value.re, value.im, p));
+    end
+    chips.restart();
+    for (int n = 0; n < 16; n++) chips.push(700 * n - 5000, 5000 - 300 * n);
+    worst_ramp = 0.0;
+    for (int k = 0; k < 512; k++) begin
+      p = 2 * (6 * CHIP_TIME_ONE) + longint'(k) * 65536 + 17;
+      value = chips.interpolate(p);
+      exact = real'(p) / real'(CHIP_TIME_ONE) / 2.0;
+      if (abs_real(real'(value.re) - (700.0 * exact - 5000.0)) > worst_ramp) begin
+        worst_ramp = abs_real(real'(value.re) - (700.0 * exact - 5000.0));
+      end
+      if (abs_real(real'(value.im) - (5000.0 - 300.0 * exact)) > worst_ramp) begin
+        worst_ramp = abs_real(real'(value.im) - (5000.0 - 300.0 * exact));
+      end
+    end
+    $display("model self-test: chip table within %0.3f LSB, %e from a tie, ramp within %0.3f LSB",
+             worst_trig, tie, worst_ramp);
+    check(worst_ramp <= 1.0, $sformatf("chip: ramp %0.3f LSB away", worst_ramp));
+  endtask
+
+  // ==========================================================================
   // Early and late balance at zero delay
   // ==========================================================================
 
@@ -696,6 +776,7 @@ module tb_model;
     test_code();
     test_registers();
     test_cordic();
+    test_chip();
     test_balance();
     for (int exact = 1; exact >= 0; exact--) begin
       test_frequency(exact == 1, 1, 1500.0, 0, 0.0, 0.0, 256, 256, 60, 6, 4.0, 5.0e-4,
