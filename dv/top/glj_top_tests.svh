@@ -548,6 +548,44 @@ class glj_top_tests;
   endtask
 
   // ==========================================================================
+  // dll_gains
+  // ==========================================================================
+
+  task dll_gains();
+    localparam int unsigned GAIN_KP = 4096;
+    localparam int unsigned GAIN_KI = 16384;
+    localparam int unsigned GAIN_INTERVAL_N = 32;
+    localparam int GAIN_CHANNELS = 4;
+    localparam real GAIN_ECN0_DB[GAIN_CHANNELS] = '{-3.0, 0.0, 0.0, 3.0};
+    localparam real GAIN_PHASE_ERROR[GAIN_CHANNELS] = '{0.3, -0.3, 0.45, -0.1};
+    bit [MAX_CHANNELS-1:0] mask;
+    glj_channel_config settings;
+    int ch;
+    setup(GAIN_INTERVAL_N);
+    env.write(REG_DLL_KP, GAIN_KP);
+    env.write(REG_DLL_KI, GAIN_KI);
+
+    // Channels spread over the banks
+    mask = '0;
+    for (int k = 0; k < GAIN_CHANNELS; k++) begin
+      ch = (5 + 9 * k) % num_channels;
+      settings = directed(ch, 10 + k, 0, 1500.0 - 1000.0 * real'(k), GAIN_ECN0_DB[k]);
+      program_channel(ch);
+      mask[ch] = 1'b1;
+    end
+    env.order(ORDER_RUNS, mask, 1.0, 1, 16);
+    env.wait_cycles(2000);
+
+    // Starts off the true code phase, so the DLL pulls in at the high gains
+    for (int k = 0; k < GAIN_CHANNELS; k++) begin
+      start((5 + 9 * k) % num_channels, 400, GAIN_PHASE_ERROR[k]);
+    end
+    wait_records(mask, 4, 1500000, "dll_gains");
+    drain();
+    check_dropped();
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
@@ -564,6 +602,7 @@ class glj_top_tests;
       "agc_run": agc_run();
       "backpressure": backpressure();
       "reset_mid": reset_mid();
+      "dll_gains": dll_gains();
       default: error($sformatf("no test named %s", name));
     endcase
   endtask
