@@ -24,11 +24,9 @@ The figures of the last runs (seed 1) are listed below against the
 requirements. The DLL figures were measured with the reset gains of this
 release (DLL_KP 1,024, DLL_KI 4,096) and the AGC figures with the gains of
 section 8.1 of the specification. Every run also checks each record against
-the model with the tolerances of the verification plan. Every run below was
-clean except two of the four ``uc4`` runs, which are described in
-section 1.1. The ``uc4`` figures are from the design before its per-channel
-state moved into register-file tables, and the other figures are from this
-release.
+the model with the tolerances of the verification plan, and every run below
+was clean against the model, whose chips follow the fixed point of the
+specification (section 1.1). All figures are from this release.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -59,7 +57,7 @@ release.
      - ``uc2``
    * - Two-ray code phase, largest distance from the model
      - 1/128 chip
-     - 0.00014 chip
+     - 0.00002 chip
      - ``uc2``
    * - Settling after a 30 dB step, worst, L = 128, 256
      - 500 µs
@@ -84,7 +82,7 @@ release.
    * - Truncated periods with ±10 ppm code Doppler, worst code phase error
      - 1/64 chip
      - 0.0921 chip at a period of 3 chips (FAIL), 0.0052 chip at the
-       other periods, model within 0.00003 chip
+       other periods, model within 0.00001 chip
      - ``corners``
    * - ±10 ppm code Doppler over 900 segments, worst code phase error
      - 1/64 chip
@@ -97,72 +95,35 @@ belongs to the top-level tests.
 1.1 Use case 4 against the model
 --------------------------------
 
-The ``uc4`` runs were clean with the earlier DLL gains of 256 and 200. With
-the reset gains of this release, the runs with blocks of 128 and 1,024
-samples each show one track record whose frequency differs from the model's
-by more than T_N. A frequency lock flag that also differed (block length
-1,024, channel 13, interval 1) agrees since the model took the fixed point
-of section 7.4 of the specification. The
-model now also forms the angle and the magnitudes with the CORDIC recurrence
-of section 7.1, which the specification defines bit for bit. The two records
-still differ, and they are listed below (seed 1, N = 32, T_N = 33.5 NCO
-units, frequencies in 2^-40 cycle per sample).
+The model forms the chips in the fixed point of sections 6.1 to 6.3 of the
+specification, so its segment sums are those of a design that follows it.
+All four ``uc4`` runs agree with the model. Every one of the 896 track
+records has the model's frequency to within 0.005 NCO units, about one LSB
+of the record field, and its code phase lies within 3.4e-5 chip of the
+model's.
 
-.. list-table:: Use case 4 records beyond the frequency tolerance
+Before the chip rounding was specified, two records differed by more than
+T_N (33.5 NCO units at N = 32). They are listed below as they were seen then
+(seed 1, frequencies in 2^-40 cycle per sample). Both agree with the model in
+the present runs.
+
+.. list-table:: Use case 4 records that differed before the chip rounding was specified
    :header-rows: 1
 
    * - Run, channel, interval
-     - Expected (model)
-     - Seen (design)
-     - Difference
+     - Earlier model
+     - Design
    * - Block length 128, channel 14, interval 6, ``S_ref`` 124,648
      - -268,384,520.3
      - -268,374,270
-     - 40.0 NCO units
    * - Block length 1,024, channel 21, interval 5, ``S_ref`` 109,304
      - -29,245,011.3
      - -29,234,982
-     - 39.2 NCO units
 
-The other 894 records of the four runs agree, with the worst frequency
-difference at 14.1 and 18.0 NCO units for blocks of 256 and 512 samples. The
-settling and steady-error figures are those of section 1 to the stated
-precision, measured on this design.
-
-Both records were traced by logging the design's segment sums at the input
-of ``glj_freq`` next to the model's sums and passing both through the
-recurrence. Neither shows a fault in the angle or magnitude arithmetic of
-the design. In each case the sums differ by more than section 3.2 of the
-verification plan assumes.
-
-* Channel 14 (blocks of 128). In segment 243 (last index 125,932, long
-  after the step down at 101,000) the noise leaves the early and late
-  magnitudes at 38 and about 25.5. The model's late sum gives 25.5048
-  before the rounding and the design's 25.4990, so the model rounds to 26
-  and the design to 25, although the two sums are only 16 units apart. With
-  the reset gains this moves the chip times from segment 245 on by about
-  2.4e-3 sample, and the prompt angles of segments 246 to 258 then differ
-  by up to 22 LSB, against at most 4 LSB in the segments before. Earlier
-  crossings in segments 145, 199, 214 and 236 had already left the sums
-  1e-4 to 5e-4 apart.
-* Channel 21 (blocks of 1,024). No early or late magnitude of the run
-  rounds differently. The interval starts with segments 196 and 197, which end 884
-  and 1,396 samples after the step down by 30 dB, and whose prompt
-  magnitudes are 5.2 and 2.2 LSB. Their prompt sums differ by 22 and 27
-  units from the model's, which moves their angles by 9 and 49 LSB beyond
-  the offset of 11 LSB that the other segments share. That offset built
-  up over earlier intervals, while the FLL corrections of design and model
-  differed, and it is constant over this interval, so it leaves the slope
-  unchanged. With the regression weights of
-  the first two segments the 9 and 49 LSB alone account for 40 NCO units.
-
-Both records therefore come from sums that the specification does not fix
-to the unit: a magnitude that lies within a few thousandths of an LSB of
-its rounding point, and prompt sums of a few LSB, where the rounding of the
-design's chips is no longer small. The tolerance is not widened for them.
-Closing the gap needs either a specification of the chip rounding of
-sections 6.1 to 6.3 or a comparison rule for segments after a level step
-and after a rounding crossing.
+The first came from a late magnitude whose sum lay within a few thousandths
+of an LSB of its rounding point, and the second from prompt sums of 5.2 and
+2.2 LSB just after the 30 dB step. Neither needs a tolerance that depends on
+the magnitude of a segment.
 
 2. Conditions
 =============
@@ -376,29 +337,32 @@ the same point of its block, so a run measures a single step phase per block
 length.
 
 At DLL gains of 4,096 and 16,384, ``make uc2 ACC_PLUSARGS="+dll_kp=4096
-+dll_ki=16384"`` finds two records whose frequency differs from the model's
-by more than T_N (8.7 NCO units at N = 150). They are listed below (seed 1,
--17 dB, frequencies in 2^-40 cycle per sample). Every other record of that
-run agrees, and with DLL_KP at 2,048 and DLL_KI at its reset value the same
-run is clean, its two-ray records within 7.8 NCO units of the model. The
-cause has not been traced, and neither difference occurs at the reset gains.
++dll_ki=16384"`` found two records whose frequency differed from the model's
+by more than T_N (8.7 NCO units at N = 150), while the model's chips were
+unrounded. With the chip rounding of sections 6.1 to 6.3 in the model the
+same run is clean, every record within 0.005 NCO units of the model's. The
+design gives the same values for the two records as before, and the model now
+expects them (seed 1, -17 dB, frequencies in 2^-40 cycle per sample).
 
-.. list-table:: Records beyond the frequency tolerance at DLL gains of 4,096 and 16,384
+.. list-table:: Records at DLL gains of 4,096 and 16,384
    :header-rows: 1
 
    * - Run, trial, channel, interval
-     - Expected (model)
-     - Seen (design)
-     - Difference
+     - Earlier model
+     - Design
+     - Model now
    * - ``uc2_0``, single ray, trial 17, channel 17, interval 0, ``S_ref``
        56,616
      - 17,432,914.5
      - 17,430,260
-     - 10.4 NCO units
+     - 17,430,260.0
    * - ``uc2_tworay``, trial 20, channel 20, interval 1, ``S_ref`` 133,411
      - 117,724,887.3
      - 117,727,307
-     - 9.5 NCO units
+     - 117,727,306.6
+
+The test ``top_dll_gains`` of ``make test`` keeps these gains under the
+comparison with the model, on four channels at -3 to +3 dB.
 
 5. Runs
 =======

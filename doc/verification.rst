@@ -9,9 +9,10 @@ Gilleleje-PSK verification
 #################################
 
 The top level is verified against one transaction-level reference model, the
-class ``glj_model``. It is written from the interface specification alone and
-computes in double precision. Every sample that ``glj_top`` accepts is also
-given to the model, together with its channel, and every APB access is applied
+class ``glj_model``. It is written from the interface specification alone. It
+forms the chips in the fixed point of sections 6.1 to 6.3 of the
+specification and computes in double precision elsewhere. Every sample that
+``glj_top`` accepts is also given to the model, together with its channel, and every APB access is applied
 to the model on the clock that completes it. The model predicts the records,
 the gain words, PSLVERR and the readable registers, and a scoreboard compares
 them with the ports. ``glj_top`` is known to the testbench by its ports only.
@@ -99,15 +100,19 @@ The model keeps, per channel, the sample index, the state, the generation and
 the lock count, and from the start sample on the last 16 input samples. A chip
 is evaluated on the sample ``floor(t_c) + 6`` with the half-band upsampler and
 the cubic interpolation of the specification, derotated with the NCO phase of
-that sample and correlated with its code chip. At the end of a segment the
-model rounds its three sums to integers and forms the angle and magnitudes
-with the CORDIC recurrence of section 7.1 of the specification, then runs the
-unwrap tracker, the lock count, the DLL and, in pull-in, the FLL. Updates are
-kept in tables by the unit that they take effect from. In track the model
-forms the regression slope, the coherent residual, the record frequency and
-the code phase of every interval and applies the track FLL update. The AGC
-model forms the block power, the exact level and the loop of section 8 of the
-specification.
+that sample and correlated with its code chip. The chip time is kept as an
+integer count of 2^-24 sample from the start sample and the NCO phase as a
+32-bit integer, because a double of an absolute index with 24 fraction bits
+would lose bits. Every rounding of sections 6.1 to 6.3 is applied where the
+specification places it, in ``glj_model_chip``, so the three segment sums are
+exact integers. At the end of a segment the model forms the angle and
+magnitudes with the CORDIC recurrence of section 7.1 of the specification,
+then runs the unwrap tracker, the lock count, the DLL and, in pull-in, the
+FLL. Updates are kept in tables by the unit that they take effect from. In
+track the model forms the regression slope, the coherent residual, the record
+frequency and the code phase of every interval and applies the track FLL
+update. The AGC model forms the block power, the exact level and the loop of
+section 8 of the specification.
 
 The gain word queue of section 8.2 of the specification is modelled clock by
 clock with no latency. Each block end makes the channel's pending word, a
@@ -192,8 +197,9 @@ event, which the tests check against the 15-clock load time. It captures the
 same derotated samples as the design from S0 on, which it takes from the
 acquisition record, and computes every cell and straddle energy, the noise
 sum, the decision, the peak list and the handoff in double precision. The
-specification leaves four points open, and the model compares them as
-follows.
+specification leaves three of the points below open. The margin at the
+quantiser step is kept, although the derotated samples of design and model
+are equal.
 
 .. list-table:: Open points of the acquisition comparison
    :header-rows: 1
@@ -207,9 +213,10 @@ follows.
        peak 0, and the count must match.
    * - Rounding of the straddle weight 19/64
      - One unit per straddle energy, and one per straddle on the noise sum
-   * - Rounding of the derotation
-     - A component within 1 LSB + 4e-5 of its magnitude of a quantiser step
-       may move by one step, and the cell tolerance grows accordingly.
+   * - Quantiser step of a derotated sample
+     - The derotation follows section 6.3 of the specification bit for bit.
+       A component within 1 LSB + 4e-5 of its magnitude of a quantiser step
+       may still move by one step, and the cell tolerance grows accordingly.
    * - Gain-change flag
      - Not compared when a gain word lands within 16 samples of either end
        of the capture
@@ -279,21 +286,22 @@ predicted record must have been seen.
 -------------
 
 The model follows every rounding that the specification fixes. These are the
-CORDIC angle and magnitudes of its section 7.1, the discriminator and the DLL
-of section 7.3, the FLL updates, the track error and the record frequency of
-sections 7.4 and 7.5, the mean prompt magnitude, and the floors of the AGC
-loop in section 8.1. The angle and the magnitudes are exact functions of the
-correlation sums, so a record of the design can differ from the model's only
-through the sums themselves. The specification fixes neither the rounding of
-the interpolator and the derotation nor the NCO beyond its SFDR, and the
-model rounds its double-precision sums to the nearest integer.
+half-band output, the interpolation, the NCO table and the derotation of
+sections 6.1 to 6.3, the CORDIC angle and magnitudes of section 7.1, the
+discriminator and the DLL of section 7.3, the FLL updates, the track error
+and the record frequency of sections 7.4 and 7.5, the mean prompt magnitude,
+and the floors of the AGC loop in section 8.1. The segment sums are then
+exact integers, and a design that follows the specification forms the same
+sums, angles and magnitudes. A record can differ from the model's only by
+the rounding of the regression and of F and by the coherent residual and
+mean chip time, which the model forms in double precision.
 
-The angle of a segment sum of the design lies within 1e-5 turn of the
-model's, which covers the NCO at 90 dBc SFDR and the interpolator rounding.
-The model's rounding of a sum to integers adds at most 5.5e-7 turn at a
-prompt magnitude of 100 LSB. Below a few tens of LSB this rounding and the
-absolute rounding of the design's chips are no longer small against 1e-5
-turn, and the bound is not guaranteed there.
+The frequency tolerance T_N allows the angles of design and model to differ
+by 4.0e-5 turn per segment, as derived below for sums 1e-5 turn apart. It is
+a margin now that the sums are equal, and it is kept. A sum that differs from
+the model's departs from the specification at any magnitude, including the
+sums of a few LSB after a level step, so no tolerance depends on the
+magnitude of a segment.
 
 Before its final rounding, the angle of the recurrence lies within 0.34 LSB
 of a 16-bit turn (5.1e-6 turn) of the exact angle of its input, which is the
@@ -329,29 +337,12 @@ k. With the reset gains, a pull-in of 32 segments and N = 32, B_k is
 1,908 NCO units over the first two intervals and stays below 1,010 from the
 third on. With FLL_EN = 0 it is zero.
 
-Between two nearby sums, the magnitude of the recurrence before its
-rounding changes as \|S\| / 2^11 does to within 1e-5 of its value. The
-design's 16-bit magnitude M therefore equals the model's unless the
-difference of the sums carries the unrounded value across a rounding point,
-and it then differs by exactly 1 LSB. The angle accuracy above is a relative
-difference of 6.3e-5, so M can differ only when it lies within 7.3e-5 · M of
-a rounding point, which holds for a fraction of about 1.5e-4 · M of the
-values. At -17 dB and the AGC setpoint, where \|E_j\| and \|L_j\| are about
-140, that is 2 % of the early and of the late magnitudes. One LSB on
-\|E_j\| or \|L_j\| moves D_j by up to 1 / (\|E_j\| + \|L_j\|), which moves
-the chip times of the later segments by about 4.5e-4 sample with the reset
-gains, and the RRC-shaped noise then moves their phases by about 2e-5 turn
-RMS. After a level step down the magnitudes fall to a few LSB until the AGC
-has corrected the gain, and one LSB then moves D_j by 0.1 or more.
-
-T_N and the lock decisions leave such a crossing out, as they leave out
-segments whose sums are too small for the 1e-5 turn bound, and no tolerance
-is widened for either. A record beyond T_N fails its run. The failure is
-traced through the sums and magnitudes of the segments before it, and it is
-listed as a known failure with its case only when it is shown to follow
-from a magnitude that rounds the other way or from such small sums. A prompt
-magnitude close to ``LOCK_THRESHOLD`` is reported by the model after the
-test, as in section 3.1.
+Equal sums give equal magnitudes, so the DLL of design and model cannot part
+on a magnitude that rounds the other way. A record beyond T_N fails its run.
+It is traced through the sums of the segments before it, which show where the
+design departs from sections 6 and 7 of the specification. A prompt magnitude
+close to ``LOCK_THRESHOLD`` is reported by the model after the test, as in
+section 3.1.
 
 3.3 Gain words
 --------------
@@ -518,6 +509,12 @@ The tests below run in ``make test`` on seed 1. Every test uses
        masked and enabled. W1C of a masked cause, a clear swept from 3 clocks
        before to 24 after the sample that refuses a start, every cause
        pending at once and cleared one at a time.
+   * - ``top_dll_gains``
+     - default
+     - ``INTERVAL_N`` = 32, ``DLL_KP`` = 4,096 and ``DLL_KI`` = 16,384. Four
+       channels at -3, 0, 0 and +3 dB with carriers from +1.5 to -1.5 kHz,
+       started 0.3, -0.3, 0.45 and -0.1 chip off the true code phase, four
+       track records each against the model
    * - ``top_one_channel_open``, ``top_all_channels_open``
      - ACQ_EN = 0, FLL_EN = 0
      - As above
@@ -646,12 +643,12 @@ from the entries of ``dv/chan_state/unlisted.tsv``.
 ==================
 
 ``tb_model`` checks the model on clean input from its own pilot source. The
-loop cases run once with the exact angle and the magnitudes rounded to
-nearest, against limits set for exact angles, and once with the CORDIC,
-whose limits add 0.85 LSB of angle to every phase of the regression. The
-results of the last run are listed below. The code phase errors include the
-16-bit quantisation of the input, and the fractional delays include the
-interpolator's own bias.
+loop cases run once with chips in double precision, the exact angle and the
+magnitudes rounded to nearest, against limits set for that case, and once
+with the fixed-point chips and the CORDIC, whose limits add 0.85 LSB of angle
+to every phase of the regression. The results of the last run are listed
+below. The code phase errors include the 16-bit quantisation of the input,
+and the fractional delays include the interpolator's own bias.
 
 .. list-table:: Model self-test results
    :header-rows: 1
@@ -664,6 +661,12 @@ interpolator's own bias.
      - Equal to the values of the specification
    * - CORDIC against the exact angle and magnitude, 20,000 random sums
      - 0.81 LSB of angle, 0.72 LSB of magnitude
+   * - Sine and cosine table, every 20-bit phase
+     - Within 1.58 LSB of 2^17 cos and sin, no entry within 5.26e-4 of a
+       rounding tie
+   * - Fixed-point chips: derotation by 0, 1/4 and 1/2 turn, constant input
+       at 256 fractions, a ramp at 512
+     - Exact, exact, within 0.5 LSB
    * - Early and late at zero delay, triangular chips, DLL held
      - D = 0 to double precision
    * - Frequency loop, 1.5 kHz, period 256
@@ -676,8 +679,8 @@ interpolator's own bias.
      - 0.06 Hz, 1.2e-3 chip
    * - DLL pull-in from 0.3 chip
      - 0.07 Hz, 1.2e-3 chip
-   * - The five loop cases above with the CORDIC angles and magnitudes
-     - 0.058 to 0.103 Hz, code phase as above
+   * - The five loop cases above with the fixed-point chips and the CORDIC
+     - 0.058 to 0.130 Hz, code phase as above
    * - AGC from -22 dB and after a +30 dB step
      - Level within 1/64 dB of the setpoint once settled
 
