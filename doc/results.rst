@@ -136,7 +136,10 @@ is a known start at the true code phase, 1,000 samples ahead. Trials run as
 32 concurrent channels in random runs of 1 to 64 samples at one sample per
 clock, and 200 trials take seven runs. A channel that has delivered its
 records is stopped and leaves the stream. The draw of a trial depends only on
-the seed and the trial number, so any run can be repeated alone.
+the seed and the trial number, so any run of 32 trials can be repeated
+alone. A single trial run alone sees another arrival order of the samples
+and, through its lock decisions, can end on another ``S_ref``, so it does
+not always reproduce the records of the same trial in its run.
 
 The trial conditions of use cases 1 and 2 are listed below.
 
