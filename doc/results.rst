@@ -137,9 +137,9 @@ is a known start at the true code phase, 1,000 samples ahead. Trials run as
 clock, and 200 trials take seven runs. A channel that has delivered its
 records is stopped and leaves the stream. The draw of a trial depends only on
 the seed and the trial number, so any run of 32 trials can be repeated
-alone. A single trial run alone sees another arrival order of the samples
-and, through its lock decisions, can end on another ``S_ref``, so it does
-not always reproduce the records of the same trial in its run.
+alone. A single trial run alone does not always give the records it gives
+in its run of 32 (trial 17 of ``uc2_0`` alone ends on ``S_ref`` 56,752
+instead of 56,616), and the cause of that has not been traced.
 
 The trial conditions of use cases 1 and 2 are listed below.
 
