@@ -70,3 +70,13 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
+
+# ============================================================================
+# Route
+# ============================================================================
+
+# Hold is checked again on parasitics extracted after detailed route and
+# repaired there with an ECO route, because the clock wire to a register
+# file moves its clock arrival by several ps after the global-route repair.
+export POST_DETAIL_ROUTE_TCL ?= $(GLJ_ROOT)/scripts/pnr_route_hold.tcl
+export GLJ_ROUTE_HOLD_MARGIN ?= 2

@@ -43,11 +43,10 @@ PNR_PARAMS_interp_farrow := FIRST=0
 # One eighth of the 256-cell correlator bank
 PNR_PARAMS_acq_corr := CELLS=32
 
-# Hold repair margin in ps, default 0. The DLL ends 1.6 ps short of the
-# register file's 50 ps write data hold after extraction from the routing,
-# because its tag registers feed the write data without logic. The margin
-# brings it to 1.5 ps short; the rest needs a repair after detailed route.
-PNR_HOLD_MARGIN_interp_dll := 5
+# Hold repair margin of the clock tree and global route steps in ps, per
+# unit (PNR_HOLD_MARGIN_<unit>), default 0. A margin there applies to every
+# endpoint at both corners, so misses that only show after extraction are
+# left to the repair after detailed route (scripts/pnr_route_hold.tcl).
 
 # ============================================================================
 # Rules
