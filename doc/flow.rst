@@ -229,11 +229,8 @@ violations after detailed route and total power at WC. The report fails on a
 missing file, a missing section or a line that it cannot parse.
 ``make pnr-report`` prints the table again from the reports on disk. A unit
 that is too large for one run is laid out as its largest submodules or as a
-slice of a repeated array. Hold is repaired with the flow's default margin
-of 0 ps, except for ``interp_dll``, which is repaired with 5 ps
-(``PNR_HOLD_MARGIN_interp_dll``) because its register file's write data
-comes straight from registers and ended 1.6 ps short of the 50 ps hold after
-extraction. With the margin it still ends 1.5 ps short. The layout units are listed below.
+slice of a repeated array. Hold is repaired a last time after detailed
+route (section 6.1). The layout units are listed below.
 
 .. list-table:: Layout units
    :header-rows: 1
@@ -257,6 +254,131 @@ extraction. With the margin it still ends 1.5 ps short. The layout units are lis
      - ``glj_acq_corr``, ``glj_acq_energy``, ``glj_acq_peaks``,
        ``glj_acq_decide``
      - ``CELLS = 32`` for the correlators, one eighth of the bank
+
+6.1 Hold after detailed route
+-----------------------------
+
+Hold is repaired with the flow's margin of 0 ps in the clock tree step, on
+placement parasitics, and after global route, on global-route parasitics.
+``syn/config.mk`` then sets ``POST_DETAIL_ROUTE_TCL`` to
+``scripts/pnr_route_hold.tcl``, which the detailed-route step sources after
+its last route. The script extracts the parasitics with the platform's RCX
+rules and reads the worst hold slack over both corners. When it is negative,
+hold is repaired with a margin of ``GLJ_ROUTE_HOLD_MARGIN`` (2 ps), the new
+buffers are legalised, the touched nets are routed again by incremental
+global route and detailed route, and the parasitics are extracted again, up
+to three times (``GLJ_ROUTE_HOLD_PASSES``). A unit that meets hold after
+extraction is left unchanged. The repaired database is the one that the fill
+step, ``scripts/pnr_metrics.tcl`` and the report read, and the DRC count of
+the report is that of the last route. A margin for the earlier repairs can
+still be set per unit (``PNR_HOLD_MARGIN_<unit>`` in ``syn/pnr.mk``), and no
+unit uses one.
+
+The paths that miss without the script end at register-file inputs
+(``wdata_in``, ``waddr_in`` and ``raddr_in`` of ``fakeregfile_128x64``) that
+are driven straight from a flop. Their hold slack is the clock-to-Q delay of
+about 50 ps at BC less the register file's 50 ps hold, plus the skew between
+the register file's clock pin and the launching flop. The clock tree gives
+the register files a branch of their own (three delay buffers and one long
+net to the macro clock pins), and the skew between that branch and the flop
+branch moves with the parasitics while the data path does not. The figures
+of the worst endpoint of ``acq_energy`` (``ord6_r[1]`` to ``wdata_in[33]`` of
+``u_ord_ram``) at each stage are given in the following table.
+
+.. list-table:: Worst hold path of acq_energy at BC, ps
+   :header-rows: 1
+
+   * - Stage
+     - Parasitics
+     - Macro clock pin
+     - Flop clock pin
+     - Skew
+     - Data path
+     - Slack
+   * - Clock tree
+     - Placement
+     - 114.7
+     - 122.6
+     - +7.9
+     - 55.0
+     - +12.8
+   * - Global route, after its repair
+     - Global route
+     - 112.0
+     - 106.3
+     - −5.7
+     - 56.4
+     - +0.7
+   * - Detailed route
+     - Extracted
+     - 97.9
+     - 86.8
+     - −11.1
+     - 54.8
+     - −6.3
+
+The last repair before detailed route stops at +0.7 ps, and extraction then
+moves the skew by a further 5.5 ps. After extraction, 38 endpoints of
+``acq_energy`` miss hold, all of them register-file inputs (32 write data
+bits of ``u_str_ram``, two write data, two write address and two read
+address bits of ``u_ord_ram``). A larger margin in the earlier steps is not
+confined to such paths, because it applies to every endpoint at both
+corners. On the clock tree result of ``acq_energy``, a margin of 20 ps finds
+254 endpoints and inserts 221 buffers. Of these endpoints, 137 are
+register-file inputs (all 128 write data bits of both register files) and
+116 are flops fed from input ports, whose hold at WC is the 5 % minimum
+input delay against a clock insertion delay of about 210 ps.
+
+6.2 Run time
+------------
+
+The step times of ``acq_energy`` (10,467 cells after synthesis, 4 threads,
+with a second layout run on the machine) are given in the following table.
+They are taken from the per-step logs of the flow and its elapsed-time
+summary.
+
+.. list-table:: Step times of acq_energy
+   :header-rows: 1
+
+   * - Step
+     - Time, s
+     - Largest part
+   * - Synthesis
+     - 77
+     - ABC, 60 s
+   * - Floorplan and macro placement
+     - 46
+     -
+   * - Placement
+     - 301
+     - Global placement, 144 s on one thread
+   * - Clock tree
+     - 61
+     - Clock tree synthesis, 18 s
+   * - Global route
+     - 229
+     - Pin access, 149 s
+   * - Detailed route
+     - 1415
+     - Iterations 0 and 1, 899 s, and pin access, 273 s
+   * - Fill and ``scripts/pnr_metrics.tcl``
+     - 35
+     -
+   * - Total
+     - 2164
+     -
+
+Detailed route takes two thirds of the run. Its first two iterations route
+every net, and the violations then fall from 112 to none in four short
+iterations (iterations 2 to 5 take 3.5 min), so the route does not stall on
+DRC near the macro pins and a lower iteration limit would save nothing. Pin
+access is computed twice, in the global-route step and again in detailed
+route, and costs 7 min in all. Antenna repair had nothing to do, and the
+hold repair after global route and the metrics script take less than 30 s
+each. Global placement without its timing and routability modes
+(``GPL_TIMING_DRIVEN = 0``, ``GPL_ROUTABILITY_DRIVEN = 0``) took 41 s
+instead of 144 s on the same input, but the wire length rose by 16 %, which
+detailed route would have to pay for, so neither is set.
 
 7. Common cells
 ===============

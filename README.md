@@ -355,21 +355,20 @@ are listed in `dv/known_failures.txt`.
   freq_input, freq_segment, freq_finalise and acq_corr have not been run,
   because detailed route took about an hour per 10,000 cells on the shared
   machine. Their synthesis figures are in the synthesis section.
-- Layout hold at the fast corner: three units end short of hold at a
-  register file's input, where the data comes from a register without logic
-  and the register file asks for 50 ps of hold. The clock tree step repairs
-  these paths against estimated parasitics, and the extraction after
-  detailed route moves them by a few ps.
+- Layout hold at the fast corner: the table above was made before the
+  hold repair after detailed route (doc/flow.rst section 6.1). Three units
+  ended short of hold at a register file's input, where the data comes from
+  a register without logic and the register file asks for 50 ps of hold,
+  because the skew between the register file's clock pin and the launching
+  flop moves by several ps from the global-route estimate to the extracted
+  wires.
   - track: −0.55 ps (shown as −1). A second attempt with a hold margin of
     20 ps stopped in the clock tree step at the resizer's buffer limit
-    (2,315 hold buffers), so it keeps the default margin.
-  - interp_dll: −1.6 ps at the default margin, −1.5 ps with a margin of
-    5 ps (183 hold buffers), which `make pnr-interp_dll` keeps.
-  - acq_energy: −6.3 ps at the default margin, at the write data of its
-    peak-order register file. A second attempt with a 10 ps margin had not
-    finished at this release.
-  Repairing hold after detailed route, with extracted parasitics, is the
-  remaining step.
+    (2,315 hold buffers).
+  - interp_dll: −1.6 ps at the default margin, −1.5 ps with a clock-tree
+    margin of 5 ps (183 hold buffers), which is no longer set.
+  - acq_energy: −6.3 ps at the write data of its peak-order register file.
+  track and interp_dll have not been laid out again with the repair.
 - One mutant (m01) is waived: the mutated half-band declares zero-length
   arrays, which slang refuses, so eqy cannot read it.
 - The units nco, track, the top level and the common cells drew no row of
