@@ -329,6 +329,32 @@ register-file inputs (all 128 write data bits of both register files) and
 116 are flops fed from input ports, whose hold at WC is the 5 % minimum
 input delay against a clock insertion delay of about 210 ps.
 
+The repair was tried on ``acq_energy`` by running the detailed-route and
+fill steps with the script on a copy of the unit's global-route result,
+followed by ``scripts/pnr_metrics.tcl`` and the report. One pass inserted
+55 hold buffers. The figures are given in the following table. Every net is
+routed, because the step checks it after the script. track and
+interp_dll have not been run with the script.
+
+.. list-table:: acq_energy before and after the repair after detailed route
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Worst hold slack at BC, extracted, ps
+     - −6.3
+     - +0.06
+   * - Worst setup slack at WC, ps
+     - +1,206.1
+     - +1,205.7
+   * - DRC violations after detailed route
+     - 0
+     - 0
+   * - Cells
+     - 10,623
+     - 10,678
+
 6.2 Run time
 ------------
 
@@ -375,7 +401,9 @@ DRC near the macro pins and a lower iteration limit would save nothing. Pin
 access is computed twice, in the global-route step and again in detailed
 route, and costs 7 min in all. Antenna repair had nothing to do, and the
 hold repair after global route and the metrics script take less than 30 s
-each. Global placement without its timing and routability modes
+each. The repair after detailed route added 920 s to the acq_energy
+route step, most of it the second detailed route (pin access again and
+three iterations), with the machine loaded by other jobs. Global placement without its timing and routability modes
 (``GPL_TIMING_DRIVEN = 0``, ``GPL_ROUTABILITY_DRIVEN = 0``) took 41 s
 instead of 144 s on the same input, but the wire length rose by 16 %, which
 detailed route would have to pay for, so neither is set.
