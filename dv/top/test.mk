@@ -13,7 +13,7 @@ model_TIMEOUT := 300
 # Functional tests against the model, default build
 TOP_TESTS := one_channel all_channels same_channel period_wrap agc_run backpressure reset_mid \
   reprogram reset_all start_arm restarts apb_reads gain_backpressure rec_overflow irq agc_handoff \
-  restarts_acq rec_order start_acq_next gen_alias
+  restarts_acq rec_order start_acq_next gen_alias full_load
 
 define top_test
 TESTS += top_$(1)
@@ -42,7 +42,7 @@ top_pullin_limit_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
 top_pullin_limit_open_ARGS := +test=pullin_limit
 
 # Open-loop build without acquisition
-TESTS += top_one_channel_open top_all_channels_open
+TESTS += top_one_channel_open top_all_channels_open top_full_load_open
 top_one_channel_open_TOP := tb_top
 top_one_channel_open_FILES := $(TOP_TB_FILES)
 top_one_channel_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
@@ -51,6 +51,10 @@ top_all_channels_open_TOP := tb_top
 top_all_channels_open_FILES := $(TOP_TB_FILES)
 top_all_channels_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
 top_all_channels_open_ARGS := +test=all_channels
+top_full_load_open_TOP := tb_top
+top_full_load_open_FILES := $(TOP_TB_FILES)
+top_full_load_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
+top_full_load_open_ARGS := +test=full_load
 
 # START_ACQ in the build without acquisition
 TESTS += top_start_acq_refused
