@@ -31,6 +31,8 @@ help:
 	@echo "make synth         OpenROAD synthesis and floorplan, every shipped build"
 	@echo "make formal        SymbiYosys proofs of the FIFO, head, jump arbiter and record path"
 	@echo "make xstart        Icarus run of glj_top from unknown state through reset"
+	@echo "make gls           top-level test on each synthesized netlist in Verilator"
+	@echo "make xstart-netlist  the X-start run on each synthesized netlist in Icarus"
 	@echo "make mutants       planted-fault runs of dv/mutants/mutants.tsv"
 	@echo "make mutants-eqy   eqy proofs of the mutants judged equivalent"
 	@echo "make pnr           OpenROAD layout of each unit through detailed route, then its table"
@@ -244,3 +246,9 @@ include dv/acquisition/acquisition.mk
 include formal/formal.mk
 include formal/eqy/eqy.mk
 include syn/pnr.mk
+
+# ============================================================================
+# Netlist simulation
+# ============================================================================
+
+include dv/gls/gls.mk
