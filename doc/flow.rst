@@ -73,12 +73,20 @@ The targets and their pass criteria are listed in the following table.
    * - ``make synth``
      - OpenROAD flow, ASAP7
      - Synthesis and floorplan finish for each build
+   * - ``make gls``
+     - Verilator 5.052 on the netlists of ``make synth``
+     - ``top_full_load`` passes on the synthesized netlist of each build
+   * - ``make xstart-netlist``
+     - Icarus on the netlists of ``make synth``
+     - Every control output is known on every clock after reset, from
+       unknown state, in each build
    * - ``make pnr``
      - OpenROAD flow, ASAP7
      - Every layout unit of section 6 is routed and reported, and
        ``make pnr-report`` reads every report
    * - ``make ci``
-     - All of the above but ``mutants-eqy``, synthesis and layout
+     - All of the above but ``mutants-eqy``, synthesis, netlist simulation
+       and layout
      - ``lint``, ``test``, ``coverage``, ``elab``, ``chan-state``,
        ``chan-state-check``, ``pnr-report-check``,
        ``formal``, ``xstart`` and ``mutants`` pass, run in that order
@@ -86,9 +94,10 @@ The targets and their pass criteria are listed in the following table.
 Continuous integration runs ``bash .ci/run``, which installs what is missing
 and then runs the targets of ``make ci``. Its last line is the test count.
 Single steps have targets of their own: ``make test-<test>`` runs one test,
-``make elab-<build>`` and ``make synth-<build>`` one build (``default`` or
-``acq0_fll0``), ``make pnr-<unit>`` one layout unit and ``make
-formal-channel-order`` the channel order proof of the record path alone.
+``make elab-<build>``, ``make synth-<build>``, ``make gls-<build>`` and
+``make xstart-netlist-<build>`` one build (``default`` or ``acq0_fll0``),
+``make pnr-<unit>`` one layout unit and ``make formal-channel-order`` the
+channel order proof of the record path alone.
 ``make help`` prints the main targets and ``make clean`` removes the outputs
 of lint, test, coverage, elaboration, the channel state check, synthesis,
 formal and mutant runs.
@@ -213,6 +222,49 @@ The report ``build/synth/<build>/report.txt`` lists, for each unit (the first
 level of instance names), its cell count, macro count, area and the worst
 setup slack of paths ending in and starting from the unit. Paths from
 ``i_rst_n`` are left out because the reset is not buffered before placement.
+
+5.1 Netlist simulation
+----------------------
+
+Two runs take the netlist that ``make synth-<build>`` writes,
+``build/synth/<build>/results/asap7/glj_top/base/1_2_yosys.v``, which is the
+netlist that the floorplan loads. Neither runs in ``make ci``, and each
+fails when the netlist is missing, so ``make synth-<build>`` must run first.
+The register files and the RAM are simulated with the models in
+``rtl/macros``, as in the RTL tests.
+
+``make gls-<build>`` (``scripts/gls.sh``) runs the top-level test
+``full_load`` in Verilator with ``--x-initial unique`` and ``--x-assign
+unique`` and the plusarg ``+verilator+rand+reset+2``, against the reference
+model and the scoreboard of the RTL tests. The testbench is ``tb_top`` with
+``dv/gls/glj_top_dut.sv`` in place of ``dv/top/glj_top_dut.sv``. It
+instantiates the netlist without parameters and adds an assertion that no
+output is unknown on any clock out of reset. Verilator has no UDPs, and with
+the cells kept as separate modules it stayed in one pass for over half an
+hour. Yosys therefore reads the cell functions from the platform's RVT
+Liberty files and flattens the cells into the units of the netlist
+(``read_liberty -ignore_miss_func``, ``flatten``), while the units keep their
+hierarchy and the macros stay black boxes. The result is written to
+``build/gls/<build>/glj_top_cells.v``. Because Verilator has two states, an
+unknown value shows as a random one there, and the unknown-output assertion
+cannot fire.
+
+``make xstart-netlist-<build>`` (``scripts/xstart_netlist.sh``) runs the
+X-start testbench ``dv/xstart/tb_xstart.sv`` (formal document, section 7) on
+the netlist in Icarus with the platform's ``*RVT*.v`` models and
+``empty.v``, so every flop without a reset starts unknown. Icarus does not
+support the edge-sensitive ``ifnone`` paths of the sequential cells. It
+says so and skips them, which the script accepts because the runs take no
+delays from the cells.
+
+Only the ``acq0_fll0`` netlist has been simulated so far. ``make
+xstart-netlist-acq0_fll0`` fails (compile 57 s at 4.0 GB, run 147 s at
+1.5 GB): from the first START_AT on, ``m_axis_rec_tvalid``,
+``m_axis_rec_tlast`` and ``o_irq`` are unknown, as described in the known
+issues of the README. The Verilator run of ``make gls-acq0_fll0`` verilated
+the flattened netlist in 13 minutes at 9.3 GB, and its C++ build of 315 files
+had not finished when this section was written, so ``full_load`` has no
+netlist result yet. Neither run has been made on the default build.
 
 6. Layout
 =========

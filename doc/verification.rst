@@ -518,9 +518,23 @@ The tests below run in ``make test`` on seed 1. Every test uses
        masked and enabled. W1C of a masked cause, a clear swept from 3 clocks
        before to 24 after the sample that refuses a start, every cause
        pending at once and cleared one at a time.
+   * - ``top_full_load``
+     - default
+     - One channel acquired with a 64-chip window while it is fed alone,
+       then the other 31 from the stimulus draw started 400 samples ahead
+       and all 32 fed at one sample per clock in random runs. AGC on every
+       channel with blocks of 512, stalls of up to 8,000 clocks on the gain
+       stream and a record stream ready 80 % of the time. Status, index and
+       interrupt reads every 2,000 clocks until every channel has two track
+       records, then every channel in track and ``CH_AGC_COUNTS`` against
+       the words seen. ``make gls`` runs it on the synthesized netlists.
    * - ``top_one_channel_open``, ``top_all_channels_open``
      - ACQ_EN = 0, FLL_EN = 0
      - As above
+   * - ``top_full_load_open``
+     - ACQ_EN = 0, FLL_EN = 0
+     - As ``top_full_load`` without the acquisition, the 32nd channel
+       started like the others
    * - ``top_start_acq_refused``
      - ACQ_EN = 0, FLL_EN = 0
      - START_ACQ with a valid configuration and window in idle, in track and

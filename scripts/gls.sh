@@ -6,7 +6,7 @@
 #
 # Usage: gls.sh BUILD
 # Runs the top-level test GLS_TEST (full_load unless set) on the netlist of
-# make synth-BUILD, with the ASAP7 cell models and the macro models of
+# make synth-BUILD, with the ASAP7 cell functions and the macro models of
 # rtl/macros, against the reference model. Prints one PASS or FAIL line and
 # exits 1 on a failure, a missing netlist included.
 
@@ -38,44 +38,49 @@ fi
 # Cell models
 # ============================================================================
 
-# Verilator has no UDPs. The combinational cells come from copies of the
-# platform's models with their unused UDP definitions cut out, and the flops
-# from the functions of the sequential Liberty file, written out by Yosys. A
-# cell of the netlist without a model then stops the build.
-stdcell=$flow_home/platforms/asap7/verilog/stdcell
-seq_lib=$flow_home/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
-cells=build/gls/$build/cells
-mkdir -p "$cells"
-cell_files=()
-for file in "$stdcell"/asap7sc7p5t_{AO,OA,SIMPLE,INVBUF}_RVT_*.v; do
-  if [[ ! -f $file ]]; then
-    echo "FAIL $name: no cell models in $stdcell"
-    exit 1
-  fi
-  copy=$cells/$(basename "$file")
-  awk '/^primitive/ { skip = 1 } !skip { print } /^endprimitive/ { skip = 0 }' "$file" >"$copy"
-  cell_files+=("$copy")
+# Verilator has no UDPs, and with the cells as separate modules it spent over
+# half an hour in one pass without finishing. Yosys therefore takes the cell
+# functions from the platform's RVT Liberty files and flattens the cells into
+# the units of the netlist, which keep their hierarchy. The macros stay black
+# boxes there and are simulated with the models of rtl/macros. A cell without
+# a Liberty entry stops the hierarchy check.
+lib_dir=$flow_home/platforms/asap7/lib/NLDM
+cell_libs=(asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz
+  asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz
+  asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib)
+macro_libs=(fakeregfile_32x46.lib fakeregfile_128x64.lib fakeram7_2048x39.lib)
+
+work=build/gls/$build
+flat=$work/glj_top_cells.v
+mkdir -p "$work"
+script=""
+for lib in "${cell_libs[@]}"; do
+  script+="read_liberty -ignore_miss_func $lib_dir/$lib; "
 done
-if ! yosys -q -l "$cells/seq.log" -p "read_liberty -ignore_miss_func $seq_lib;
-  write_verilog -noattr $cells/seq_cells.v" >/dev/null 2>&1; then
-  echo "FAIL $name: Yosys could not write the flops of $seq_lib (log: $cells/seq.log)"
+for lib in "${macro_libs[@]}"; do
+  script+="read_liberty -lib $lib_dir/$lib; "
+done
+script+="read_verilog $netlist; hierarchy -check -top glj_top; flatten; opt_clean;"
+script+=" write_verilog -noattr $flat"
+if ! /usr/bin/time -v -o "$work/yosys_time.txt" yosys -q -l "$work/yosys.log" -p "$script" \
+  >/dev/null 2>&1; then
+  echo "FAIL $name: Yosys could not map the netlist to the Liberty functions (log: $work/yosys.log)"
   exit 1
 fi
-cell_files+=("$cells/seq_cells.v" "$stdcell/empty.v")
 
 # ============================================================================
 # Build and run
 # ============================================================================
 
-verilator_flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
-  -Werror-USERERROR --x-assign unique --x-initial unique --timescale 1ns/1ps -j "$jobs")
+verilator_flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR
+  --x-assign unique --x-initial unique --timescale 1ns/1ps -j "$jobs")
 
-dir=build/gls/$build/$test
+dir=$work/$test
 mkdir -p "$dir"
 start=$(date +%s)
 # shellcheck disable=SC2086
 /usr/bin/time -v -o "$dir/time.txt" scripts/run_test.sh "$name" tb_top "$seed" "$timeout_s" "$dir" \
-  -- "${verilator_flags[@]}" -f dv/gls/files.f "${cell_files[@]}" "$netlist" \
+  -- "${verilator_flags[@]}" -f dv/gls/files.f "$flat" \
   ${build_flags[$build]} -- +test="$test" >/dev/null
 elapsed=$(($(date +%s) - start))
 peak_kb=$(awk -F': ' '/Maximum resident/ { print $2 }' "$dir/time.txt")

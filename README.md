@@ -145,6 +145,8 @@ The other targets are listed below. They are not part of `make ci`.
 | `make mutants-eqy` | Every eqy proof of formal/eqy, one line per fault (`make eqy-m06` for one) |
 | `make synth` | Synthesis and floorplan of both builds in the OpenROAD flow for ASAP7, with a per-unit report |
 | `make synth-default`, `make synth-acq0_fll0` | Synthesis and floorplan of one build |
+| `make gls`, `make gls-default`, `make gls-acq0_fll0` | The top-level test `full_load` on the synthesized netlist in Verilator, against the reference model |
+| `make xstart-netlist`, `make xstart-netlist-default`, `make xstart-netlist-acq0_fll0` | The X-start bench on the synthesized netlist in Icarus |
 | `make pnr` | Layout of each unit of the default build through detailed route in the OpenROAD flow, then the per-unit table of `make pnr-report` |
 | `make pnr-UNIT` | Layout of one unit, for example `make pnr-nco` (units in syn/pnr.mk) |
 | `make pnr-report` | Per-unit table of area, utilisation, macros, setup and hold slack, DRC count and power from the layout reports |
@@ -377,3 +379,13 @@ are listed in `dv/known_failures.txt`.
 - Icarus cannot parse the RTL (named assignment patterns, unpacked array
   parameters, `inside`), so `make xstart` runs the Yosys netlist of the RTL
   in Icarus from unknown state.
+- `make xstart-netlist-acq0_fll0` fails. The control outputs are known in
+  reset and for the first 140 clocks after it, but from the first START_AT
+  on `m_axis_rec_tvalid`, `m_axis_rec_tlast` and `o_irq` are unknown. The
+  row counter `row_pos_r` of glj_jump has no reset, and synthesis folded its
+  hold path into its load, so its next value depends on its own output even
+  on the clock that loads the code degree. The logic gives the same value for
+  either output, but the simulation keeps it unknown, and the end-of-table
+  compare carries the unknown into `state_r` and on to the start, its event
+  record and the interrupt. The same bench passes on the RTL with the macros
+  mapped.
