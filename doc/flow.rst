@@ -257,14 +257,19 @@ support the edge-sensitive ``ifnone`` paths of the sequential cells. It
 says so and skips them, which the script accepts because the runs take no
 delays from the cells.
 
-Only the ``acq0_fll0`` netlist has been simulated so far. ``make
-xstart-netlist-acq0_fll0`` fails (compile 57 s at 4.0 GB, run 147 s at
-1.5 GB): from the first START_AT on, ``m_axis_rec_tvalid``,
+``make xstart-netlist`` fails in both builds (``acq0_fll0``: compile 57 s
+at 4.0 GB, run 147 s at 1.5 GB; ``default``: compile 104 s at 6.3 GB, run
+133 s at 2.3 GB). From the first START_AT on, ``m_axis_rec_tvalid``,
 ``m_axis_rec_tlast`` and ``o_irq`` are unknown, as described in the known
-issues of the README. The Verilator run of ``make gls-acq0_fll0`` verilated
-the flattened netlist in 13 minutes at 9.3 GB, and its C++ build of 315 files
-had not finished when this section was written, so ``full_load`` has no
-netlist result yet. Neither run has been made on the default build.
+issues of the README. The cause was traced in ``acq0_fll0``, and the default
+build fails on the same clock with the same outputs.
+
+The Verilator run of ``make gls-acq0_fll0`` verilated the flattened netlist
+in 13 minutes at 9.3 GB. Its C++ build of 315 files (780 MB) was stopped
+after 3 minutes to free memory for other jobs on the machine, so
+``full_load`` has no netlist result yet. Verilator keeps its 9.3 GB while
+the C++ build runs, so the run needs about 12 GB with four compile jobs. The
+Verilator run has not been made on the default build.
 
 6. Layout
 =========

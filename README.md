@@ -379,7 +379,7 @@ are listed in `dv/known_failures.txt`.
 - Icarus cannot parse the RTL (named assignment patterns, unpacked array
   parameters, `inside`), so `make xstart` runs the Yosys netlist of the RTL
   in Icarus from unknown state.
-- `make xstart-netlist-acq0_fll0` fails. The control outputs are known in
+- `make xstart-netlist` fails in both builds. The control outputs are known in
   reset and for the first 140 clocks after it, but from the first START_AT
   on `m_axis_rec_tvalid`, `m_axis_rec_tlast` and `o_irq` are unknown. The
   row counter `row_pos_r` of glj_jump has no reset, and synthesis folded its
@@ -387,5 +387,8 @@ are listed in `dv/known_failures.txt`.
   on the clock that loads the code degree. The logic gives the same value for
   either output, but the simulation keeps it unknown, and the end-of-table
   compare carries the unknown into `state_r` and on to the start, its event
-  record and the interrupt. The same bench passes on the RTL with the macros
-  mapped.
+  record and the interrupt. This was traced in the `acq0_fll0` netlist, and
+  the default netlist fails on the same clock with the same outputs. The same
+  bench passes on the RTL with the macros mapped. `make gls` has not yet
+  completed a run: the C++ build of the `acq0_fll0` model was stopped to free
+  memory on the shared machine.
