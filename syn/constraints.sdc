@@ -23,10 +23,23 @@ create_clock -name core_clock -period $clock_period [get_ports $clock_port]
 # Inputs and outputs
 # ============================================================================
 
+# Port budgets are taken from the clock at a register's clock pin. Every port
+# of a unit connects to registers of the same balanced clock tree in glj_top,
+# so a budget against the ideal clock would ask the hold repair to pad each
+# input by the whole insertion delay. Before the clock tree the pin's latency
+# is zero and the budgets are those of the ideal clock.
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
+set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
+if {$reference_pin eq ""} {
+  error "constraints.sdc: no register clock pin for the port budgets"
+}
 
-set_input_delay -clock core_clock -max [expr {$clock_period * $input_delay_max_fraction}] $data_inputs
-set_input_delay -clock core_clock -min [expr {$clock_period * $input_delay_min_fraction}] $data_inputs
-set_output_delay -clock core_clock -max [expr {$clock_period * $output_delay_max_fraction}] $data_outputs
-set_output_delay -clock core_clock -min [expr {$clock_period * $output_delay_min_fraction}] $data_outputs
+set_input_delay -clock core_clock -reference_pin $reference_pin \
+  -max [expr {$clock_period * $input_delay_max_fraction}] $data_inputs
+set_input_delay -clock core_clock -reference_pin $reference_pin \
+  -min [expr {$clock_period * $input_delay_min_fraction}] $data_inputs
+set_output_delay -clock core_clock -reference_pin $reference_pin \
+  -max [expr {$clock_period * $output_delay_max_fraction}] $data_outputs
+set_output_delay -clock core_clock -reference_pin $reference_pin \
+  -min [expr {$clock_period * $output_delay_min_fraction}] $data_outputs
