@@ -24,9 +24,9 @@ create_clock -name core_clock -period $clock_period [get_ports $clock_port]
 # ============================================================================
 
 # Port budgets are taken from the clock at a register's clock pin. Every port
-# of a unit connects to registers of the same balanced clock tree in glj_top,
-# so a budget against the ideal clock would ask the hold repair to pad each
-# input by the whole insertion delay. Before the clock tree the pin's latency
+# meets registers of the same balanced clock tree on the other side (in
+# glj_top for a unit laid out alone), so a budget against the ideal clock
+# would ask the hold repair to pad each input by the whole insertion delay. Before the clock tree the pin's latency
 # is zero and the budgets are those of the ideal clock.
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
