@@ -217,6 +217,13 @@ delay.
      - 30 % / 5 % of the period
    * - Output delay, max / min
      - 30 % / 5 % of the period
+   * - Reference of the port delays
+     - Clock at the clock pin of the first edge-triggered register
+
+The port delays are taken from the clock as it arrives at a register's clock
+pin (``-reference_pin``), because the registers on the other side of every
+port hang on the same balanced clock tree. Before the clock tree that latency
+is zero, so synthesis and floorplan see the budgets of the ideal clock.
 
 The report ``build/synth/<build>/report.txt`` lists, for each unit (the first
 level of instance names), its cell count, macro count, area and the worst
@@ -287,7 +294,7 @@ missing file, a missing section or a line that it cannot parse.
 ``make pnr-report`` prints the table again from the reports on disk. A unit
 that is too large for one run is laid out as its largest submodules or as a
 slice of a repeated array. Hold is repaired a last time after detailed
-route (section 6.1). The layout units are listed below.
+route (section 6.2). The layout units are listed below.
 
 .. list-table:: Layout units
    :header-rows: 1
@@ -312,7 +319,23 @@ route (section 6.1). The layout units are listed below.
        ``glj_acq_decide``
      - ``CELLS = 32`` for the correlators, one eighth of the bank
 
-6.1 Hold after detailed route
+6.1 Port budgets
+----------------
+
+The earlier layouts took the port delays from the ideal clock. After the
+clock tree the registers of a unit then see their clock some 200 ps to
+250 ps late at WC, while an input still arrives 130 ps (5 %) after the ideal
+edge, so every input path failed hold by about the insertion delay and the
+clock tree step padded it with hold buffers. In ``freq_finalise`` the input
+``i_snapshot`` is written straight into the register files of the snapshot
+FIFO. There the clock tree step found 1,462 hold endpoints, stopped at the
+resizer's buffer limit after 4,936 buffers and left −165 ps. With the
+delays taken at a register's clock pin, the same step on the same placement
+found 7 endpoints (worst −8.1 ps, read and write addresses of the FIFO) and
+cleared them with 7 buffers. The units in the README table that were laid out
+before this change are marked there.
+
+6.2 Hold after detailed route
 -----------------------------
 
 Hold is repaired with the flow's margin of 0 ps in the clock tree step, on
@@ -412,7 +435,7 @@ interp_dll have not been run with the script.
      - 10,623
      - 10,678
 
-6.2 Run time
+6.3 Run time
 ------------
 
 The step times of ``acq_energy`` (10,467 cells after synthesis, 4 threads,
