@@ -359,7 +359,7 @@ are listed in `dv/known_failures.txt`.
   because detailed route took about an hour per 10,000 cells on the shared
   machine. Their synthesis figures are in the synthesis section.
 - Layout hold at the fast corner: the table above was made before the
-  hold repair after detailed route (doc/flow.rst section 6.1). Three units
+  hold repair after detailed route (doc/flow.rst section 6.2). Three units
   ended short of hold at a register file's input, where the data comes from
   a register without logic and the register file asks for 50 ps of hold,
   because the skew between the register file's clock pin and the launching
