@@ -174,14 +174,16 @@ doc/interface.rst.
 
 ## Results
 
-The use-case figures are from seed 1 on the reset loop gains.
+The use-case figures are from seed 1 on the reset loop gains (DLL_KP 2,048,
+DLL_KI 32,768). The `uc3` figures were measured before the DLL gains and the
+model's chip rounding changed and have not been rerun since.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.381 Hz = 1.039 × CRB, 1.000 × model | `make uc1` |
+| Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.383 Hz = 1.041 × CRB, 1.000 × model | `make uc1` |
 | Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.422 Hz = 1.060 × CRB, 1.000 × model | `make uc1_open` |
-| Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01311 chip | `make uc2` |
-| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00014 chip | `make uc2` |
+| Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01326 chip | `make uc2` |
+| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00002 chip | `make uc2` |
 | Use case 3, acquired in one dwell at −20 dB, 1,024-chip window, carrier within ±2 kHz | ≥ 95 of 100 | 97 of 100 | `make uc3` |
 | Use case 3, false alarms in noise-only searches | ≤ 1 of 100 | 0 of 100 | `make uc3` |
 | Use case 3, position of peak 0 less the true code phase | within ½ chip | +0.0209 chip mean, 0.256 chip worst | `make uc3` |
@@ -190,9 +192,9 @@ The use-case figures are from seed 1 on the reset loop gains.
 | Use case 3, NumPy Monte Carlo of the specified design, acquisition and false alarm | | 0.951 and 0.007 over 1,000 searches | `make acq_mc ACQ_MC_SEARCHES=1000` |
 | Use case 4, settling after 30 dB, L = 128, 256 | ≤ 500 µs | 340 and 357 µs | `make uc4` |
 | Use case 4, settling after 30 dB, L = 512, 1,024 | ≤ 500 µs | 523 and 723 µs (miss) | `make uc4` |
-| Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | +0.002, −0.010, −0.008, −0.006 dB, no lock lost (2 of 896 records beyond the model tolerance, see Known issues) | `make uc4` |
+| Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | +0.002, −0.010, −0.008, −0.006 dB, no lock lost, all 896 records agree with the model | `make uc4` |
 | Corner, unwrap near half a turn per segment | no slip | 2.20 × CRB, no slip | `make corners` |
-| Corner, truncated periods with ±10 ppm code Doppler | ≤ 1/64 chip | 0.0921 chip at a period of 3 chips (miss), 0.0052 chip at the other periods | `make corners` |
+| Corner, truncated periods with ±10 ppm code Doppler | ≤ 1/64 chip | 0.0104 chip worst (period of 3 chips) | `make corners` |
 | Corner, ±10 ppm code Doppler over 900 segments | ≤ 1/64 chip | 0.0054 chip | `make corners` |
 | NCO SFDR, 22 frequency words | ≥ 90 dBc | 109.1 dBc worst | `make test-nco_sfdr` |
 | CORDIC angle and magnitude, 997,319 vectors | Bit for bit the recurrence of the interface specification, section 7.1 | 0 mismatches, angle within 0.825 LSB of the exact one | `make test-freq_cordic` |
@@ -297,32 +299,25 @@ are listed in `dv/known_failures.txt`.
   one block spreads by about 0.19 dB. Two attempts were made: a step update
   with block realignment and gains per block length, then a clip term in the
   attack.
-- `make uc4`: two of its four runs (128 and 1,024-sample blocks) each report
-  one track record whose frequency differs from the model's by more than
-  the tolerance derived from the specification (40.0 and 39.2 NCO units
-  against 33.5, seed 1, channel 14 interval 6 at `S_ref` 124,648 and
-  channel 21 interval 5 at `S_ref` 109,304). The model now computes the
-  angle and magnitudes with the CORDIC recurrence that section 7.1 of the
-  specification defines bit for bit, and the two records remain. A log of
-  the design's segment sums traces them to the sums themselves, which the
-  specification does not fix to the unit. On channel 14 a late magnitude
-  of 25.50 rounds to 26 in the model and to 25 in the design (segment 243),
-  and the DLL then moves the later chip times. On channel 21 the first two
-  segments after the −30 dB step have prompt magnitudes of 5.2 and 2.2 LSB,
-  where the rounding of the design's chips moves their angles by 9 and
-  49 LSB. Removing them needs the chip rounding in the specification or a
-  comparison rule for such segments (doc/results.rst section 1.1).
-- `make corners`: with a truncated period of 3 chips and −10 ppm code
-  Doppler the first track interval reads 0.0921 chip from the true code phase
-  (0.0284 chip in the second). The DLL lags by about 0.03 chip over the first
-  interval at the reset gains, and on so short a period the coherent residual
-  of the record cannot remove it. Gains of 4,096 and 16,384 reduce it to
-  0.025 chip, but with them `make uc2` on seed 1 gives two track records
-  whose frequency differs from the model's by more than the tolerance
-  (10.4 and 9.5 NCO units against 8.7, trial 17 channel 17 interval 0 and
-  two-ray trial 20 channel 20 interval 1, doc/results.rst section 4). The
-  cause has not been traced. At the reset gains every `make uc2` record
-  agrees.
+- Codes truncated to a few chips can have a much smaller correlation slope
+  than a long code (0.34 of it for six of the nine degree-2 I and Q pairs at
+  a period of 3 chips, down to 0.23 at a period of 5), so the DLL and the
+  coherent residual of the record work at that share of their gain. With
+  the reset gains `make corners` passes at a period of 3 chips with
+  ±10 ppm code Doppler (0.0104 chip on seed 1, 0.0095 and 0.0043 on seeds 2
+  and 3), but a NumPy loop simulation of the weakest such codes passes
+  1/64 chip in only 91 to 97 % of noise draws at a period of 3 and 62 to
+  78 % at a period of 5. The simulation is not a make target.
+- The interpolated and the derotated chips are rounded to the input LSB
+  (interface section 6), which adds about 0.29 LSB RMS per component. At
+  the AGC setpoint this is far below the noise, but after a level step down
+  of 30 dB, before the AGC has corrected, the chips of a channel carry only
+  a few LSB and the rounding becomes a visible part of their error. The
+  Horner floors of the Farrow stage also leave a constant bias of about
+  0.017 LSB.
+- An accuracy trial run alone does not always give the records it gives in
+  its run of 32 trials (doc/results.rst section 2.1). The cause has not been
+  traced.
 - `make uc3` meets both targets on seed 1 with carrier offsets within
   ±2 kHz (97 acquisitions, no false alarm), but the design as specified
   acquires with a probability of about 0.95 there (`make uc3_long`, `make
