@@ -21,12 +21,12 @@ tables. Each target prints its figures with PASS or FAIL and writes them to
 ==========
 
 The figures of the last runs (seed 1) are listed below against the
-requirements. The DLL figures were measured with the reset gains of this
-release (DLL_KP 1,024, DLL_KI 4,096) and the AGC figures with the gains of
+requirements. The DLL figures were measured with the reset gains (DLL_KP
+2,048, DLL_KI 32,768) and the AGC figures with the gains of
 section 8.1 of the specification. Every run also checks each record against
 the model with the tolerances of the verification plan, and every run below
 was clean against the model, whose chips follow the fixed point of the
-specification (section 1.1). All figures are from this release.
+specification (section 1.1). All figures are from the current design.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -37,7 +37,7 @@ specification (section 1.1). All figures are from this release.
      - Make target
    * - Frequency RMS error, default build
      - 1.15 x CRB
-     - 1.381 Hz = 1.039 x CRB (1.329 Hz)
+     - 1.383 Hz = 1.041 x CRB (1.329 Hz)
      - ``uc1``
    * - Frequency RMS, design over model, default build
      - 1 ± 0.05
@@ -45,7 +45,7 @@ specification (section 1.1). All figures are from this release.
      - ``uc1``
    * - Frequency RMS error, ACQ_EN = 0, FLL_EN = 0
      - 1.15 x CRB
-     - 1.422 Hz = 1.060 x CRB (1.341 Hz)
+     - 1.421 Hz = 1.059 x CRB (1.341 Hz)
      - ``uc1_open``
    * - Frequency RMS, design over model, ACQ_EN = 0, FLL_EN = 0
      - 1 ± 0.05
@@ -53,7 +53,7 @@ specification (section 1.1). All figures are from this release.
      - ``uc1_open``
    * - Code phase RMS error, fractional delays swept
      - 1/64 chip
-     - 0.01311 chip (1/76.3)
+     - 0.01326 chip (1/75.4)
      - ``uc2``
    * - Two-ray code phase, largest distance from the model
      - 1/128 chip
@@ -77,12 +77,11 @@ specification (section 1.1). All figures are from this release.
      - ``uc4``
    * - Unwrap at 0.30 to 0.36 turn per segment, worst error
      - 5 x CRB, no slip
-     - 2.20 x CRB, largest residual 0.4998 turn
+     - 2.20 x CRB, largest residual 0.4997 turn
      - ``corners``
    * - Truncated periods with ±10 ppm code Doppler, worst code phase error
      - 1/64 chip
-     - 0.0921 chip at a period of 3 chips (FAIL), 0.0052 chip at the
-       other periods, model within 0.00001 chip
+     - 0.0104 chip (period of 3 chips), model within 0.00001 chip
      - ``corners``
    * - ±10 ppm code Doppler over 900 segments, worst code phase error
      - 1/64 chip
@@ -256,19 +255,19 @@ against the bounds of section 2.2. The results are listed below.
      - Measured
    * - Frequency RMS over CRB, default build
      - 0.85 to 1.15
-     - 1.039
+     - 1.041
    * - Frequency RMS over CRB, open build
      - 0.85 to 1.15
-     - 1.060
+     - 1.059
    * - Mean prompt magnitude over the Rician mean of the segment SNR
      - 1 ± 0.03
-     - 0.994 in both builds
+     - 0.992 and 0.991
    * - Code phase RMS over the coherent-residual Monte Carlo (0.01254 chip)
      - 1 ± 0.15
-     - 1.046
+     - 1.057
    * - Code phase RMS over the CRB of the samples (0.01045 chip)
      - at least 0.85
-     - 1.254
+     - 1.268
 
 The prompt magnitudes confirm the segment SNR that the frequency bound
 assumes.
@@ -327,9 +326,12 @@ by up to 0.23 chip for tens of milliseconds. The coherent residual removes
 such a lag on long codes but not on a truncated period of a few chips, whose
 correlation differs from the one DISC_GAIN assumes, and at a period of
 3 chips the model missed by 0.37 chip. At 1,024 and 4,096 the first interval
-of that channel (-10 ppm) still misses by 0.092 chip and the second by
-0.028 chip. Gains of 4,096 and 16,384 leave 0.025 chip
-(``make corners ACC_PLUSARGS="+dll_kp=4096 +dll_ki=16384"``). With blocks of
+of that channel (-10 ppm) still missed by 0.092 chip and the second by
+0.028 chip, and gains of 4,096 and 16,384 left 0.025 chip. That code's
+correlation slope is 0.34 of a long code's (section 7.3 of the
+specification), so the loop and the residual work at a third of their gain.
+The reset gains of 2,048 and 32,768 bring the channel to 0.0104 chip
+(``make corners``), and seeds 2 and 3 to 0.0095 and 0.0043 chip. With blocks of
 512 and 1,024 samples the AGC settles a 30 dB step in two corrections and a
 finishing one. Each correction lands a block plus 256
 samples after the last, so at 1,024 samples only three fit in 500 µs. The

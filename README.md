@@ -314,7 +314,8 @@ are listed in `dv/known_failures.txt`.
   of 30 dB, before the AGC has corrected, the chips of a channel carry only
   a few LSB and the rounding becomes a visible part of their error. The
   Horner floors of the Farrow stage also leave a constant bias of about
-  0.017 LSB.
+  0.017 LSB. Both figures come from a calculation of the specified fixed
+  point against the ideal values, not from a make target.
 - An accuracy trial run alone does not always give the records it gives in
   its run of 32 trials (doc/results.rst section 2.1). The cause has not been
   traced.
