@@ -236,7 +236,7 @@ The corner runs are listed below.
      - Default
      - 16 at Ec/N0 -3 dB, code Doppler ±10 ppm, six intervals of 150
 
-The corner runs use the reset DLL gains (DLL_KP = 1,024, DLL_KI = 4,096).
+The corner runs use the reset DLL gains (DLL_KP = 2,048, DLL_KI = 32,768).
 The second-order unwrap tracker pulls in from a cold start up to about
 0.365 turn per segment, so the unwrap corner stays below that. Its residual
 then reaches nearly half a turn in the first segments.
