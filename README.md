@@ -269,24 +269,31 @@ the acquisition control (6,912) and the start loader (4,881).
 OpenROAD flow on ASAP7 through detailed route, at 2.604 ns with input and
 output delays of 30 % of the period (5 % for hold) on every port of the
 unit, parasitics extracted from the routing and power at the slow corner
-with the tool's default switching activity. The figures are printed by
-`make pnr-report`. Detailed route took about an hour per 10,000 cells on
-the shared machine, so only the units below have been laid out so far.
-Every unit laid out meets setup with margin and ends without DRC
-violations. Three units with register files end a few ps short of hold at
-the fast corner (see Known issues).
+with the tool's default switching activity. The port delays are now taken
+from the clock at a register's clock pin, and hold is repaired once more
+after detailed route on extracted parasitics (doc/flow.rst sections 6.1 and
+6.2). The units in the table were laid out before one or both of these
+changes, as its last two columns say, and have not been rerun. The figures
+are printed by `make pnr-report`. Detailed route takes about an hour per
+10,000 cells on the shared machine with another layout beside it (acq_corr,
+20,963 cells, spent 59 minutes in detailed route and 97 minutes in all), so
+only the units below have been laid out so far. Every unit laid out meets
+setup with margin and ends without DRC violations. Three units with
+register files end a few ps short of hold at the fast corner (see Known
+issues).
 
-| Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Make target |
-|---|---|---|---|---|---|---|---|---|---|
-| head (glj_head) | 1,430 | 3,252 | 44.0 % | 1 | +928 / 0 | +27 | 0 | 3.43 | `make pnr-head` |
-| track (glj_track with glj_pngen) | 3,022 | 6,925 | 43.6 % | 12 | +1,014 / 0 | −1 (miss) | 0 | 28.50 | `make pnr-track` |
-| agc (glj_agc) | 4,329 | 10,268 | 42.2 % | 6 | +765 / 0 | +8 | 0 | 34.60 | `make pnr-agc` |
-| jump (glj_jump) | 3,729 | 9,053 | 41.2 % | 0 | +1,161 / 0 | +46 | 0 | 3.58 | `make pnr-jump` |
-| acq_peaks (glj_acq_peaks) | 491 | 1,150 | 42.7 % | 0 | +1,331 / 0 | +32 | 0 | 0.42 | `make pnr-acq_peaks` |
-| acq_decide (glj_acq_decide) | 1,691 | 4,081 | 41.4 % | 0 | +727 / 0 | +30 | 0 | 3.94 | `make pnr-acq_decide` |
-| acq_energy (glj_acq_energy) | 2,029 | 4,981 | 40.7 % | 2 | +1,206 / 0 | −6 (miss) | 0 | 12.80 | `make pnr-acq_energy` |
-| interp_dll (glj_dll) | 1,076 | 2,615 | 41.2 % | 2 | +946 / 0 | −2 (miss) | 0 | 6.67 | `make pnr-interp_dll` |
-| freq_fll (glj_fll) | 1,630 | 3,866 | 42.2 % | 4 | +848 / 0 | +5 | 0 | 13.10 | `make pnr-freq_fll` |
+| Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Port delays from | Hold repair after route | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| head (glj_head) | 1,430 | 3,252 | 44.0 % | 1 | +928 / 0 | +27 | 0 | 3.43 | ideal clock | no | `make pnr-head` |
+| track (glj_track with glj_pngen) | 3,022 | 6,925 | 43.6 % | 12 | +1,014 / 0 | −1 (miss) | 0 | 28.50 | ideal clock | no | `make pnr-track` |
+| agc (glj_agc) | 4,329 | 10,268 | 42.2 % | 6 | +765 / 0 | +8 | 0 | 34.60 | ideal clock | no | `make pnr-agc` |
+| jump (glj_jump) | 3,729 | 9,053 | 41.2 % | 0 | +1,161 / 0 | +46 | 0 | 3.58 | ideal clock | no | `make pnr-jump` |
+| acq_peaks (glj_acq_peaks) | 491 | 1,150 | 42.7 % | 0 | +1,331 / 0 | +32 | 0 | 0.42 | ideal clock | no | `make pnr-acq_peaks` |
+| acq_decide (glj_acq_decide) | 1,691 | 4,081 | 41.4 % | 0 | +727 / 0 | +30 | 0 | 3.94 | ideal clock | no | `make pnr-acq_decide` |
+| acq_energy (glj_acq_energy) | 2,029 | 4,981 | 40.7 % | 2 | +1,206 / 0 | −6 (miss) | 0 | 12.80 | ideal clock | no | `make pnr-acq_energy` |
+| interp_dll (glj_dll) | 1,076 | 2,615 | 41.2 % | 2 | +946 / 0 | −2 (miss) | 0 | 6.67 | ideal clock | no | `make pnr-interp_dll` |
+| freq_fll (glj_fll) | 1,630 | 3,866 | 42.2 % | 4 | +848 / 0 | +5 | 0 | 13.10 | ideal clock | no | `make pnr-freq_fll` |
+| acq_corr (glj_acq_corr, 32 of 256 cells) | 2,576 | 6,452 | 39.9 % | 0 | +1,026 / 0 | +49 | 0 | 4.17 | ideal clock | no | `make pnr-acq_corr` |
 
 ## Known issues
 
