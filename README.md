@@ -356,11 +356,16 @@ are listed in `dv/known_failures.txt`.
 - Hold at the fast corner after floorplan is −2 ps in both builds, with an
   ideal clock and before any hold repair. The layout runs repair hold after
   the clock tree.
-- Layout: nine of the seventeen layout units have been laid out (the table
+- Layout: ten of the seventeen layout units have been laid out (the table
   in the Layout section). nco, ctrl, interp_halfband, interp_farrow,
-  freq_input, freq_segment, freq_finalise and acq_corr have not been run,
-  because detailed route took about an hour per 10,000 cells on the shared
-  machine. Their synthesis figures are in the synthesis section.
+  freq_input, freq_segment and freq_finalise have no finished layout,
+  because detailed route takes about an hour per 10,000 cells on the shared
+  machine and at most two layouts run at once. Their synthesis figures are
+  in the synthesis section. freq_finalise stopped in the clock tree step
+  with the port delays of the ideal clock (1,462 hold endpoints, the
+  resizer's limit of 4,936 buffers reached, −165 ps left at the write data
+  of its snapshot FIFO, which comes straight from an input), which led to
+  the port delays at a register's clock pin (doc/flow.rst section 6.1).
 - Layout hold at the fast corner: the table above was made before the
   hold repair after detailed route (doc/flow.rst section 6.2). Three units
   ended short of hold at a register file's input, where the data comes from
