@@ -294,6 +294,7 @@ issues).
 | interp_dll (glj_dll) | 1,076 | 2,615 | 41.2 % | 2 | +946 / 0 | −2 (miss) | 0 | 6.67 | ideal clock | no | `make pnr-interp_dll` |
 | freq_fll (glj_fll) | 1,630 | 3,866 | 42.2 % | 4 | +848 / 0 | +5 | 0 | 13.10 | ideal clock | no | `make pnr-freq_fll` |
 | acq_corr (glj_acq_corr, 32 of 256 cells) | 2,576 | 6,452 | 39.9 % | 0 | +1,026 / 0 | +49 | 0 | 4.17 | ideal clock | no | `make pnr-acq_corr` |
+| interp_farrow (glj_interp_farrow, early point) | 3,417 | 8,358 | 40.9 % | 0 | +1,070 / 0 | +27 | 0 | 57.30 | ideal clock | yes, none needed | `make pnr-interp_farrow` |
 
 ## Known issues
 
@@ -356,9 +357,9 @@ are listed in `dv/known_failures.txt`.
 - Hold at the fast corner after floorplan is −2 ps in both builds, with an
   ideal clock and before any hold repair. The layout runs repair hold after
   the clock tree.
-- Layout: ten of the seventeen layout units have been laid out (the table
-  in the Layout section). nco, ctrl, interp_halfband, interp_farrow,
-  freq_input, freq_segment and freq_finalise have no finished layout,
+- Layout: eleven of the seventeen layout units have been laid out (the table
+  in the Layout section). nco, ctrl, interp_halfband, freq_input,
+  freq_segment and freq_finalise have no finished layout,
   because detailed route takes about an hour per 10,000 cells on the shared
   machine and at most two layouts run at once. Their synthesis figures are
   in the synthesis section. freq_finalise stopped in the clock tree step
