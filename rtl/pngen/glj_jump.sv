@@ -68,6 +68,34 @@ module glj_jump
     end
   end
 
+  // Row and bit counters
+  // These decide the state and are reset. Synthesis folds their hold path
+  // into the load multiplexer, and without a reset the netlist keeps them
+  // unknown after the first request when simulated from unknown state.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_pos_r   <= '0;
+      last_row_r  <= '0;
+      bits_left_r <= '0;
+    end else begin
+      case (state_r)
+        JUMP_IDLE: begin
+          if (accept) begin
+            row_pos_r  <= JUMP_ROW_W'(i_req.degree);
+            last_row_r <= JUMP_ROW_W'(2 * i_req.degree - 1);
+          end
+        end
+        JUMP_TABLE: begin
+          row_pos_r   <= row_pos_r + 1'b1;
+          bits_left_r <= JUMP_BIT_W'(CHIP_W - 1);
+        end
+        JUMP_POWER: bits_left_r <= bits_left_r - 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  // Request fields and masks
   always_ff @(posedge i_clk) begin
     case (state_r)
       JUMP_IDLE: begin
@@ -77,18 +105,9 @@ module glj_jump
           exponent_r <= i_req.chip;
           low_mask_r <= LFSR_W'((1 << i_req.degree) - 1);
           top_mask_r <= LFSR_W'(1 << (i_req.degree - 1'b1));
-          row_pos_r  <= JUMP_ROW_W'(i_req.degree);
-          last_row_r <= JUMP_ROW_W'(2 * i_req.degree - 1);
         end
       end
-      JUMP_TABLE: begin
-        row_pos_r   <= row_pos_r + 1'b1;
-        bits_left_r <= JUMP_BIT_W'(CHIP_W - 1);
-      end
-      JUMP_POWER: begin
-        exponent_r  <= exponent_r << 1;
-        bits_left_r <= bits_left_r - 1'b1;
-      end
+      JUMP_POWER: exponent_r <= exponent_r << 1;
       default: ;
     endcase
   end
