@@ -33,6 +33,7 @@ help:
 	@echo "make xstart        Icarus run of glj_top from unknown state through reset"
 	@echo "make gls           top-level test on each synthesized netlist in Verilator"
 	@echo "make xstart-netlist  the X-start run on each synthesized netlist in Icarus"
+	@echo "make xstart-netlist-jump  the same for the glj_jump netlist of make pnr-jump"
 	@echo "make mutants       planted-fault runs of dv/mutants/mutants.tsv"
 	@echo "make mutants-eqy   eqy proofs of the mutants judged equivalent"
 	@echo "make pnr           OpenROAD layout of each unit through detailed route, then its table"

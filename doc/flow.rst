@@ -264,6 +264,16 @@ at 4.0 GB, run 147 s at 1.5 GB; ``default``: compile 104 s at 6.3 GB, run
 issues of the README. The cause was traced in ``acq0_fll0``, and the default
 build fails on the same clock with the same outputs.
 
+``make xstart-netlist-jump`` runs ``dv/xstart/tb_jump_xstart.sv`` in the
+same way on the ``glj_jump`` netlist of the synth step of ``make pnr-jump``
+(``JUMP_NETLIST`` selects another one). After four reset clocks it sends five
+jumps of degree 2 and 25 and checks that ``o_req_ready``, ``o_busy`` and
+``o_rsp_valid`` are known on every clock and that each response matches a
+bit-serial model. The netlist of the engine without a reset on its row and
+bit counters goes unknown from the first request on, and the netlist with
+the reset passes. ``make xstart-netlist`` has not been repeated on
+``glj_top`` netlists with the reset.
+
 The Verilator run of ``make gls-acq0_fll0`` verilated the flattened netlist
 in 13 minutes at 9.3 GB. Its C++ build of 315 files (780 MB) was stopped
 after 3 minutes to free memory for other jobs on the machine, so

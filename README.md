@@ -382,13 +382,16 @@ are listed in `dv/known_failures.txt`.
 - `make xstart-netlist` fails in both builds. The control outputs are known in
   reset and for the first 140 clocks after it, but from the first START_AT
   on `m_axis_rec_tvalid`, `m_axis_rec_tlast` and `o_irq` are unknown. The
-  row counter `row_pos_r` of glj_jump has no reset, and synthesis folded its
+  row counter `row_pos_r` of glj_jump had no reset, and synthesis folded its
   hold path into its load, so its next value depends on its own output even
   on the clock that loads the code degree. The logic gives the same value for
   either output, but the simulation keeps it unknown, and the end-of-table
   compare carries the unknown into `state_r` and on to the start, its event
   record and the interrupt. This was traced in the `acq0_fll0` netlist, and
   the default netlist fails on the same clock with the same outputs. The same
-  bench passes on the RTL with the macros mapped. `make gls` has not yet
+  bench passes on the RTL with the macros mapped. The row and bit counters
+  of glj_jump are now reset, and the unit's netlist passes
+  `make xstart-netlist-jump`, but `make xstart-netlist` has not been repeated
+  on new netlists of glj_top. `make gls` has not yet
   completed a run: the C++ build of the `acq0_fll0` model was stopped to free
   memory on the shared machine.
