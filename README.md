@@ -15,8 +15,9 @@ up to 150 segments of 256 chips, and its level, and it closes an AGC loop in
 input stream at up to one sample per clock at 384 MHz. The block is written in
 SystemVerilog for the ASAP7 flow. Both shipped builds meet the 384 MHz clock
 at the slow corner after synthesis and floorplan (`make synth`). No release
-version is named yet, because the layout of every unit is still open (see
-Known issues).
+version is named yet, because the layout of every unit is still open and
+the synthesized netlist has not yet passed its simulations (see Known
+issues).
 
 ## Block diagram
 
@@ -217,7 +218,10 @@ tables. The default build maps to 99 `fakeregfile_32x46`, 5
 FLL_EN=0 build to 84 and 3 `fakeregfile` macros. The figures are from the
 report of `make synth-default` and `make synth-acq0_fll0` after floorplan
 (scripts/synth_report.tcl), with wire-load models and no placement. The
-floorplan's timing repair found no setup violation in either build. Hold is
+floorplan's timing repair found no setup violation in either build. Both
+runs predate two small RTL changes, the reset of three sequencing counters
+of glj_jump (one flop more in a synthesis of the unit) and the new reset
+values of DLL_KP and DLL_KI. Hold is
 reported at the fast corner with an ideal clock, before the clock tree and
 any hold repair.
 
