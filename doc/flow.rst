@@ -498,6 +498,39 @@ three iterations), with the machine loaded by other jobs. Global placement witho
 instead of 144 s on the same input, but the wire length rose by 16 %, which
 detailed route would have to pay for, so neither is set.
 
+The two larger units laid out next show the same split. Both ran with
+4 threads beside another layout and other jobs on the machine, and their
+step times are given in the following table.
+
+.. list-table:: Step times of acq_corr and interp_farrow, min
+   :header-rows: 1
+
+   * - Step
+     - acq_corr (20,963 cells)
+     - interp_farrow (25,942 cells)
+   * - Synthesis
+     - 1.6
+     - 9.7
+   * - Floorplan and placement
+     - 7.3
+     - 11.9
+   * - Clock tree
+     - 1.8
+     - 3.9
+   * - Global route
+     - 14.5
+     - 17.8
+   * - Detailed route, with the check of section 6.2 in interp_farrow
+     - 60.2
+     - 40.1
+   * - Total
+     - 85.6
+     - 83.6
+
+Detailed route stays the largest step, and global route, with its pin
+access, the second, so a unit of about 25,000 cells takes about one and a
+half hours on this machine.
+
 7. Common cells
 ===============
 
