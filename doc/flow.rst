@@ -512,7 +512,7 @@ step times are given in the following table.
      - 1.6
      - 9.7
    * - Floorplan and placement
-     - 7.3
+     - 7.1
      - 11.9
    * - Clock tree
      - 1.8
@@ -523,9 +523,9 @@ step times are given in the following table.
    * - Detailed route, with the check of section 6.2 in interp_farrow
      - 60.2
      - 40.1
-   * - Total
-     - 85.6
-     - 83.6
+   * - Total, fill included
+     - 85.4
+     - 83.5
 
 Detailed route stays the largest step, and global route, with its pin
 access, the second, so a unit of about 25,000 cells takes about one and a
