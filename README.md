@@ -280,7 +280,8 @@ after detailed route on extracted parasitics (doc/flow.rst sections 6.1 and
 changes, as its last two columns say, and have not been rerun. The figures
 are printed by `make pnr-report`. Detailed route takes about an hour per
 10,000 cells on the shared machine with another layout beside it (acq_corr,
-20,963 cells, spent 59 minutes in detailed route and 97 minutes in all), so
+20,963 cells, spent 60 minutes in detailed route and 85 minutes in the
+flow's steps), so
 only the units below have been laid out so far. Every unit laid out meets
 setup with margin and ends without DRC violations. Three units with
 register files end a few ps short of hold at the fast corner (see Known
