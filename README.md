@@ -278,10 +278,9 @@ from the clock at a register's clock pin, and hold is repaired once more
 after detailed route on extracted parasitics (doc/flow.rst sections 6.1 and
 6.2). The units in the table were laid out before one or both of these
 changes, as its last two columns say, and have not been rerun. The figures
-are printed by `make pnr-report`. Detailed route takes about an hour per
-10,000 cells on the shared machine with another layout beside it (acq_corr,
-20,963 cells, spent 60 minutes in detailed route and 85 minutes in the
-flow's steps), so
+are printed by `make pnr-report`. A unit of 21,000 to 26,000 cells takes
+about one and a half hours on the shared machine with another layout beside
+it, 40 to 60 minutes of it in detailed route (doc/flow.rst section 6.3), so
 only the units below have been laid out so far. Every unit laid out meets
 setup with margin and ends without DRC violations. Three units with
 register files end a few ps short of hold at the fast corner (see Known
@@ -365,8 +364,8 @@ are listed in `dv/known_failures.txt`.
 - Layout: eleven of the seventeen layout units have been laid out (the table
   in the Layout section). nco, ctrl, interp_halfband, freq_input,
   freq_segment and freq_finalise have no finished layout,
-  because detailed route takes about an hour per 10,000 cells on the shared
-  machine and at most two layouts run at once. Their synthesis figures are
+  because a unit of about 25,000 cells takes about one and a half hours on
+  the shared machine and at most two layouts run at once. Their synthesis figures are
   in the synthesis section. freq_finalise stopped in the clock tree step
   with the port delays of the ideal clock (1,462 hold endpoints, the
   resizer's limit of 4,936 buffers reached, −165 ps left at the write data
