@@ -276,15 +276,16 @@ unit, parasitics extracted from the routing and power at the slow corner
 with the tool's default switching activity. The port delays are now taken
 from the clock at a register's clock pin, and hold is repaired once more
 after detailed route on extracted parasitics (doc/flow.rst sections 6.1 and
-6.2). The units in the table were laid out before one or both of these
-changes, as its last two columns say, and have not been rerun. The figures
+6.2). The units in the table other than interp_dll were laid out before
+one or both of these changes, as its last two columns say, and have not
+been rerun. The figures
 are printed by `make pnr-report`. A unit of 21,000 to 26,000 cells takes
 about one and a half hours on the shared machine with another layout beside
 it, 40 to 60 minutes of it in detailed route (doc/flow.rst section 6.3), so
 only the units below have been laid out so far. Every unit laid out meets
-setup with margin and ends without DRC violations. Three units with
-register files end a few ps short of hold at the fast corner (see Known
-issues).
+setup with margin and ends without DRC violations. Two units with register
+files, laid out before the hold repair after detailed route, end a few ps
+short of hold at the fast corner (see Known issues).
 
 | Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Port delays from | Hold repair after route | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -295,7 +296,7 @@ issues).
 | acq_peaks (glj_acq_peaks) | 491 | 1,150 | 42.7 % | 0 | +1,331 / 0 | +32 | 0 | 0.42 | ideal clock | no | `make pnr-acq_peaks` |
 | acq_decide (glj_acq_decide) | 1,691 | 4,081 | 41.4 % | 0 | +727 / 0 | +30 | 0 | 3.94 | ideal clock | no | `make pnr-acq_decide` |
 | acq_energy (glj_acq_energy) | 2,029 | 4,981 | 40.7 % | 2 | +1,206 / 0 | −6 (miss) | 0 | 12.80 | ideal clock | no | `make pnr-acq_energy` |
-| interp_dll (glj_dll) | 1,076 | 2,615 | 41.2 % | 2 | +946 / 0 | −2 (miss) | 0 | 6.67 | ideal clock | no | `make pnr-interp_dll` |
+| interp_dll (glj_dll) | 1,063 | 2,615 | 40.7 % | 2 | +941 / 0 | +2 | 0 | 6.67 | register clock | yes, one pass | `make pnr-interp_dll` |
 | freq_fll (glj_fll) | 1,630 | 3,866 | 42.2 % | 4 | +848 / 0 | +5 | 0 | 13.10 | ideal clock | no | `make pnr-freq_fll` |
 | acq_corr (glj_acq_corr, 32 of 256 cells) | 2,576 | 6,452 | 39.9 % | 0 | +1,026 / 0 | +49 | 0 | 4.17 | ideal clock | no | `make pnr-acq_corr` |
 | interp_farrow (glj_interp_farrow, early point) | 3,417 | 8,358 | 40.9 % | 0 | +1,070 / 0 | +27 | 0 | 57.30 | ideal clock | yes, none needed | `make pnr-interp_farrow` |
@@ -371,9 +372,12 @@ are listed in `dv/known_failures.txt`.
   resizer's limit of 4,936 buffers reached, −165 ps left at the write data
   of its snapshot FIFO, which comes straight from an input), which led to
   the port delays at a register's clock pin (doc/flow.rst section 6.1).
-- Layout hold at the fast corner: the table above was made before the
-  hold repair after detailed route (doc/flow.rst section 6.2). Three units
-  ended short of hold at a register file's input, where the data comes from
+  With them its clock tree step inserted 7 hold buffers and global route 1,
+  and the run was stopped in its first detailed route iteration (70 % done
+  after 22 minutes) to free the machine at the end of the working session.
+- Layout hold at the fast corner: track and acq_energy in the table above
+  were laid out before the hold repair after detailed route (doc/flow.rst
+  section 6.2). They and interp_dll ended short of hold at a register file's input, where the data comes from
   a register without logic and the register file asks for 50 ps of hold,
   because the skew between the register file's clock pin and the launching
   flop moves by several ps from the global-route estimate to the extracted
@@ -382,9 +386,14 @@ are listed in `dv/known_failures.txt`.
     20 ps stopped in the clock tree step at the resizer's buffer limit
     (2,315 hold buffers).
   - interp_dll: −1.6 ps at the default margin, −1.5 ps with a clock-tree
-    margin of 5 ps (183 hold buffers), which is no longer set.
+    margin of 5 ps (183 hold buffers). Laid out again with the repair after
+    detailed route and the new port delays, it was −1.24 ps after the route
+    and +2.02 ps after one repair pass, which closes it.
   - acq_energy: −6.3 ps at the write data of its peak-order register file.
-  track and interp_dll have not been laid out again with the repair.
+    The repair on a copy of its global-route result, run by hand, gave
+    +0.06 ps (doc/flow.rst section 6.2), but `make pnr-acq_energy` has not
+    been run again.
+  track has not been laid out again with the repair.
 - One mutant (m01) is waived: the mutated half-band declares zero-length
   arrays, which slang refuses, so eqy cannot read it.
 - The units nco, track, the top level and the common cells drew no row of
