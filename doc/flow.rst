@@ -423,8 +423,11 @@ The repair was tried on ``acq_energy`` by running the detailed-route and
 fill steps with the script on a copy of the unit's global-route result,
 followed by ``scripts/pnr_metrics.tcl`` and the report. One pass inserted
 55 hold buffers. The figures are given in the following table. Every net is
-routed, because the step checks it after the script. track and
-interp_dll have not been run with the script.
+routed, because the step checks it after the script. ``make pnr-interp_dll``
+has since run with the script and the port delays of section 6.1. Its worst
+hold slack was −1.24 ps after the route and +2.02 ps after one pass, with
+setup at +941 ps and no DRC violation. track has not been run with the
+script.
 
 .. list-table:: acq_energy before and after the repair after detailed route
    :header-rows: 1
