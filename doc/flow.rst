@@ -312,9 +312,12 @@ route (section 6.2). The layout units are listed below.
    * - Unit
      - Top module
      - Parameters
-   * - ``head``, ``track``, ``agc``, ``jump``, ``nco``, ``ctrl``
-     - ``glj_head``, ``glj_track``, ``glj_agc``, ``glj_jump``, ``glj_nco``,
-       ``glj_ctrl``
+   * - ``head``, ``track``, ``agc``, ``jump``, ``nco``
+     - ``glj_head``, ``glj_track``, ``glj_agc``, ``glj_jump``, ``glj_nco``
+     - Defaults
+   * - ``ctrl_rec``, ``ctrl_regs``, ``ctrl_acq``, ``ctrl_load``
+     - ``glj_ctrl_rec``, ``glj_ctrl_regs``, ``glj_ctrl_acq``,
+       ``glj_ctrl_load``
      - Defaults
    * - ``interp_halfband``, ``interp_farrow``, ``interp_dll``
      - ``glj_interp_halfband``, ``glj_interp_farrow``, ``glj_dll``

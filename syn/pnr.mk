@@ -6,16 +6,17 @@
 # The whole glj_top does not fit one ASAP7 layout run on a 24 GB machine, so
 # each unit is laid out alone at its shipped parameters, through detailed
 # route, with its macros placed. A unit too large for one run is laid out as
-# its largest submodules (glj_interp, glj_freq) or as one slice of a
-# repeated array (the glj_acq correlator bank); the README gives the rest
-# from synthesis. Included by the top Makefile.
+# its largest submodules (glj_interp, glj_freq, glj_ctrl) or as one slice
+# of a repeated array (the glj_acq correlator bank); the README gives the
+# rest from synthesis. Included by the top Makefile.
 
 PNR_ROOT := build/pnr
 PNR_CORES ?= $(JOBS)
 
 # Layout units: top module and parameter overrides. Unit defaults are the
 # shipped values of the default build.
-PNR_UNITS := head track agc jump nco ctrl \
+PNR_UNITS := head track agc jump nco \
+  ctrl_rec ctrl_regs ctrl_acq ctrl_load \
   interp_halfband interp_farrow interp_dll \
   freq_input freq_segment freq_finalise freq_fll \
   acq_corr acq_energy acq_peaks acq_decide
@@ -25,7 +26,10 @@ PNR_TOP_track           := glj_track
 PNR_TOP_agc             := glj_agc
 PNR_TOP_jump            := glj_jump
 PNR_TOP_nco             := glj_nco
-PNR_TOP_ctrl            := glj_ctrl
+PNR_TOP_ctrl_rec        := glj_ctrl_rec
+PNR_TOP_ctrl_regs       := glj_ctrl_regs
+PNR_TOP_ctrl_acq        := glj_ctrl_acq
+PNR_TOP_ctrl_load       := glj_ctrl_load
 PNR_TOP_interp_halfband := glj_interp_halfband
 PNR_TOP_interp_farrow   := glj_interp_farrow
 PNR_TOP_interp_dll      := glj_dll
