@@ -176,8 +176,9 @@ doc/interface.rst.
 ## Results
 
 The use-case figures are from seed 1 on the reset loop gains (DLL_KP 2,048,
-DLL_KI 32,768). The `uc3` figures were measured before the DLL gains and the
-model's chip rounding changed and have not been rerun since.
+DLL_KI 32,768). `make uc3` was run again on them and gave the same figures.
+The `uc3_long` figures were measured before the DLL gains and the model's
+chip rounding changed and have not been rerun since.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
