@@ -35,9 +35,10 @@ The table below lists the faults of the first review.
        track mode and kept producing records, and a start at index 1000 never
        matched because the index had not counted.
      - Serious
-     - Index, run mode, generation, armed start and AGC enable are reset flops
-       in glj_head. The index counts every accepted sample. A start clears the
-       interpolator history.
+     - Index, run mode, generation and armed start are reset flops in
+       glj_head, and the AGC enable is a reset register of glj_ctrl. The
+       index counts every accepted sample. A start clears the interpolator
+       history.
      - ``top_reset_mid``, ``top_reset_all``, ``head``; ``make xstart`` (the
        Yosys netlist of the RTL in Icarus from unknown state)
    * - 1.2
@@ -95,8 +96,8 @@ The table below lists the faults of the first review.
        -17 dB to ruin 1 to 3% of 150-segment trials.
      - Serious
      - Unwrap against a second-order prediction, in RTL and model.
-     - ``freq_noise``; ``make uc1``; ``make corners`` (0.4998 turn per segment
-       without a slip)
+     - ``freq_noise``; ``make uc1``; ``make corners`` (residual up to
+       0.4997 turn in a segment, no slip)
    * - 1.9
      - Early and late at half a chip give 0.0167 chip RMS, above 1/64.
      - Serious
@@ -147,13 +148,14 @@ The table below lists the faults of the first review.
        but were listed as two peaks.
      - Minor
      - Peak distance modulo 2P.
-     - ``acq_codes`` (pilot across the window wrap, P = 127), ``top_acq_wrap``
+     - ``acq_search`` (pilot across the window wrap, P = 127),
+       ``top_acq_wrap``
    * - 1.17
      - Periods below 256 were refused and the handoff sum could need three
        subtractions.
      - Minor
      - Any period from 2, partial windows, offset reduced modulo 2P.
-     - ``top_period_wrap`` (P = 3, 127 and 1,000), ``acq_codes`` (P = 2, 3
+     - ``top_period_wrap`` (P = 3, 127 and 1,000), ``acq_search`` (P = 2, 3
        and 127), ``top_acq_short`` (P = 127 at the top level)
    * - 1.18
      - A handoff that reinitialised all contexts reset the AGC as pull-in
@@ -167,7 +169,8 @@ The table below lists the faults of the first review.
        -0.064 dB.
      - Minor
      - Blocks of 128 to 1,024 samples, bias stated per length.
-     - ``dv/theory/crb.py``; ``make uc4`` (mean steady error within 0.05 dB)
+     - ``make uc4`` (mean steady error within 0.05 dB). The bias per block
+       length is computed by ``dv/theory/crb.py``, which no make target runs.
    * - 1.20
      - The budgets depend on whether chip SNR is per chip or per sample and on
        the pulse shape.
