@@ -730,4 +730,4 @@ The head test covers arms for the next sample and starts out of acquire as
 well. The five tests pass with ``make test-head test-ctrl test-ctrl_32
 test-ctrl_acq0 test-ctrl_rec``, and ``glj_top`` passes the lint and
 elaboration checks in both shipped builds. Acquisition through
-``glj_top`` is covered by the ``top_acq_*`` tests of the verification plan.
+``glj_top`` is covered by the ``top_acq_*`` tests of the verification document.

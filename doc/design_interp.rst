@@ -286,7 +286,7 @@ unknown row from being used are listed below.
        sample, which writes a fresh context without reading
    * - Configuration
      - The glj_ctrl start sequence writes both fields before every arm
-       (glj_ctrl design, section 2.4)
+       (head, control and top-level design, section 2.4)
    * - DLL, FLL, mode
      - ``written_r``, one flop per channel, cleared in reset and by the
        channel's start sample at the update stage, and set by a write. A row
@@ -539,7 +539,7 @@ removes that jitter from the record. The proportional path also turns a
 one-LSB difference of an early or late magnitude between the design and the
 model into a rate step, which moves the chips of the later segments about
 twice as far at DLL_KP = 2048 as at 1024. Section 3.2 of the verification
-plan gives the effect on the record comparison.
+document gives the effect on the record comparison.
 
 7. Implementation
 =================

@@ -12,7 +12,7 @@ Correlator unit
 chip with the channel's pilot chip and sums them over each 256-chip segment.
 At the segment's last chip it emits one ``glj_seg_result_t`` to ``glj_freq``.
 The code bank ``glj_pngen`` is instantiated inside it and supplies the chip
-bits and the code index (see the code bank design document).
+bits and the code index (see the code bank and jump engine document).
 
 1. Operation
 ============

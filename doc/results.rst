@@ -24,9 +24,11 @@ The figures of the last runs (seed 1) are listed below against the
 requirements. The DLL figures were measured with the reset gains (DLL_KP
 2,048, DLL_KI 32,768) and the AGC figures with the gains of
 section 8.1 of the specification. Every run also checks each record against
-the model with the tolerances of the verification plan, and every run below
-was clean against the model, whose chips follow the fixed point of the
-specification (section 1.1). All figures are from the current design.
+the model with the tolerances of the verification document, and every run
+below was clean against the model, whose chips follow the fixed point of the
+specification (section 1.1 below). The runs were made before the row and bit
+counters of glj_jump were given a reset, and they have not been repeated
+since.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -278,7 +280,8 @@ assumes.
 The cases below were found with seed 1 on the design before its DLL
 integrator kept the fraction of its increments. That design met the
 frequency figures and matched the model's RMS to 0.1%, but its records
-differed from the model's beyond the tolerances of the verification plan.
+differed from the model's beyond the tolerances of the verification
+document.
 Every run of use cases 1 and 2 and of the corners on the current design is
 clean against the model. The cases are kept because the ports alone do not
 show which of them the integrator change removed.
@@ -331,7 +334,8 @@ of that channel (-10 ppm) still missed by 0.092 chip and the second by
 correlation slope is 0.34 of a long code's (section 7.3 of the
 specification), so the loop and the residual work at a third of their gain.
 The reset gains of 2,048 and 32,768 bring the channel to 0.0104 chip
-(``make corners``), and seeds 2 and 3 to 0.0095 and 0.0043 chip. With blocks of
+(``make corners``), and seeds 2 and 3 to 0.0095 and 0.0043 chip
+(``make corners ACC_SEED=2`` and ``ACC_SEED=3``). With blocks of
 512 and 1,024 samples the AGC settles a 30 dB step in two corrections and a
 finishing one. Each correction lands a block plus 256
 samples after the last, so at 1,024 samples only three fit in 500 µs. The
@@ -415,7 +419,7 @@ A rate step of about 90 units moves the chips of the next segment by
   its angle moves by 311 LSB. This segment alone moves F by -9.7 NCO units,
   and segments 179 and 180 (64 and 41 LSB) by a further -3.4 units. The segments from 165 on move F by -10.5 units in all. The FLL
   corrections in force differ by 8 units from the pull-in floors, which F
-  offsets to within 0.1 unit as section 3.2 of the verification plan
+  offsets to within 0.1 unit as section 3.2 of the verification document
   expects.
 * Channel 20 (two rays). The crossing lies in interval 0, whose record
   agrees within 0.9 NCO units. The loops stay apart, and further crossings
@@ -473,7 +477,8 @@ including the build.
 The variables ``ACC_JOBS`` (parallel simulations, 4), ``ACC_SEED`` (1) and
 ``ACC_PLUSARGS`` (plusargs for every run, none) can be set on the command
 line. ``+dll_kp`` and ``+dll_ki`` write the DLL gains before the channels
-start. Only seed 1 has been run.
+start. Every target has been run on seed 1, and ``make corners`` also on
+seeds 2 and 3.
 
 6. Blind acquisition
 ====================
@@ -549,7 +554,11 @@ The Monte Carlo intervals are Wilson score intervals at 95 %. The figures of
 default of ``UC3_LONG_CHUNK``. Its acquisition and false-alarm probabilities lie
 inside the intervals of the Monte Carlo, and the theory lies inside the
 interval of the run. The position error of its 959 detections was +0.0033 chip
-on average and 0.337 chip at worst.
+on average and 0.337 chip at worst. The run was made before the acquisition
+start event of glj_ctrl was registered on entry to the queue, before the
+reset DLL gains changed and before the row and bit counters of glj_jump were
+given a reset, and it has not been repeated since. ``make uc3`` was repeated
+on the reset DLL gains and gave the figures above.
 
 With offsets up to ±2 kHz the design as specified acquires with a
 probability close to 0.95, so the count target of 100 trials has no margin.
@@ -793,8 +802,8 @@ The RTL trials are compared with the design configuration of the Monte
 Carlo through the statistic E0 · cells / noise sum, which carries more
 information than the decisions. ``make acq_mc`` reads the trial logs of
 ``build/vuc3`` and ``build/vuc3_long`` for this. The comparison below is
-from its default run of 2,000 searches of each kind after ``make uc3`` and
-``make uc3_long`` on this design.
+from its default run of 2,000 searches of each kind on the logs of the
+earlier ``make uc3`` run and of the ``make uc3_long`` run of section 6.
 
 .. list-table:: RTL trials against the sample-level Monte Carlo
    :header-rows: 1
@@ -819,7 +828,7 @@ The RTL and the Monte Carlo agree within the statistical error, so the
 design loses nothing against the specification beyond the specified
 fixed-point steps, and the RTL of glj_acq was left unchanged. A design that
 matched the specification bit for bit was already shown by the unit tests
-of section 5 of the glj_acq design description, and these runs add that the
+of section 5 of the glj_acq design document, and these runs add that the
 specified arithmetic costs 0.05 dB in all.
 
 The first runs found the positions of every peak a quarter chip above the
