@@ -419,42 +419,10 @@ The RAMs are one 2,048 x 32 ``glj_ram_1p`` for the capture
 sums (fakeregfile_128x64). The correlator and shadow banks are 15,360 flops
 and the taps 512.
 
-The unit was synthesized alone with the project's OpenROAD settings and
-timed after floorplan at the slow corner. The results are listed below.
-
-.. list-table:: Synthesis of glj_acq
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Worst setup slack (ps)
-   * - ``glj_acq`` in all
-     - 195,600
-     - 28,700
-     - 841
-   * - ``glj_acq_corr``
-     - 159,200
-     - 19,770
-     - 1,805
-   * - ``glj_acq_energy`` with two register-file macros
-     - 10,500
-     - 1,990
-     - 1,149
-   * - ``glj_acq_decide``
-     - 11,000
-     - 1,500
-     - 1,249
-   * - ``glj_replica``
-     - 5,600
-     - 740
-     - 1,058
-   * - ``glj_acq_peaks``
-     - 3,550
-     - 500
-     - 1,100
-
-The capture RAM macro accounts for 3,400 um2 of the total.
+In the default build synthesized at the slow corner (``make synth-default``),
+``glj_acq`` is 197,204 cells, of which 19,615 are flops, and three macros
+after floorplan, with at least 1,386 ps of setup slack on paths into and out
+of the unit at 2,604 ps.
 
 5. Verification
 ===============

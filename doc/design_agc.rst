@@ -365,7 +365,7 @@ remaining error. The recommended ``AGC_KP`` rises with the block length,
 because a longer block is less noisy and its correction lands only a quarter
 or half of a block into the next one.
 
-The settling after a 30 dB step, measured in ``agc_loop`` to within 16
+The settling after a 30 dB step, measured by ``make test-agc_loop`` to within 16
 (0.25 dB) of the setpoint on a constant-envelope channel through the
 channelizer rule, is listed in the following table as the largest value over
 the channels of the seed-1 run. An upward step first clips at full scale, so

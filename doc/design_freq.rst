@@ -605,13 +605,14 @@ The testbench checks the segment latencies against 224 clocks, which leaves
 channel, and the whole block takes one sample per clock, so even N = 1 with
 every channel running leaves about 480 clocks per finalisation.
 
-Synthesized on its own at the slow corner, ``glj_freq`` is 104,384 cells,
-18,226 flops and 37 ``fakeregfile_32x46`` tiles after floorplan, with a worst
-setup slack of 284 ps at 2,604 ps. Seven of the tiles hold the tables of
-section 5. The worst path runs from ``i_cfg_wr`` to the write enable of the
-configuration table, and every path that starts at a flop of the unit has
-at least 1,236 ps of slack. Every stage holds at most one adder of up to 54 bits, one shifter or
-a ``glj_mult``, and the largest multiplies are 24 x 17 and 22 x 22 bits.
+In the default build synthesized at the slow corner (``make synth-default``),
+``glj_freq`` is 104,673 cells, 18,068 flops and 37 ``fakeregfile_32x46``
+tiles after floorplan, with at least 957 ps of setup slack on paths into the
+unit and 1,268 ps on paths out of it at 2,604 ps. Seven of the tiles hold
+the tables of section 5. The worst path into the unit runs from the
+configuration write of ``glj_ctrl`` to the write enable of a table. Every
+stage holds at most one adder of up to 54 bits, one shifter or a
+``glj_mult``, and the largest multiplies are 24 x 17 and 22 x 22 bits.
 
 7. Verification
 ===============

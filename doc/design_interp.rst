@@ -544,9 +544,8 @@ document gives the effect on the record comparison.
 7. Implementation
 =================
 
-The unit was synthesized alone with the project's OpenROAD settings (32
-channels, every table in register-file macros) and timed after floorplan,
-before placement, at the slow corner. The results are listed below.
+The synthesis results of the default build at the slow corner after
+floorplan (``make synth-default``) are listed below.
 
 .. list-table:: Synthesis of glj_interp
    :header-rows: 1
@@ -554,17 +553,13 @@ before placement, at the slow corner. The results are listed below.
    * - Item
      - Result
    * - Cells
-     - 126,275, of which 74,700 in the three Farrow points and 32,300 in
-       the half-band
+     - 126,214
    * - Flops
-     - 13,932 DFF cells
+     - 13,508
    * - Macros
      - 19 fakeregfile_32x46 tiles (section 2.2)
-   * - Worst setup slack
-     - +0.60 ns, from ``i_cfg_wr`` to the configuration table write
-       enable, with 30 % input delay
-   * - Worst slack into the top-level registers of glj_interp
-     - +1.08 ns
+   * - Worst setup slack into and out of the unit
+     - 1,215 ps at 2,604 ps
 
 8. Verification
 ===============

@@ -160,7 +160,7 @@ input value. The largest error seen in the phase test was 2.27 LSB on
 full-scale input.
 
 The spurious-free dynamic range of the phasor was measured for 22 frequency
-words over 8,192 samples each. The results are listed in the following table.
+words over 8,192 samples each (``make test-nco_sfdr``). The results are listed in the following table.
 The worst word gives 109.1 dBc against the 90 dBc requirement.
 
 .. list-table:: Measured SFDR of the phasor
@@ -203,7 +203,7 @@ spur under its own window leakage.
 
 With ``GLJ_MACROS`` the phase and frequency tables take one
 fakeregfile_32x46 tile each. In the ACQ_EN = 0, FLL_EN = 0 build synthesized
-at the slow corner, ``glj_nco`` is 40,336 cells, of which 3,598 are flops,
+at the slow corner (``make synth-acq0_fll0``), ``glj_nco`` is 40,336 cells, of which 3,598 are flops,
 and two macros after floorplan, with at least 1,287 ps of setup slack on
 paths into and out of the unit at 2,604 ps. The unit has no build parameter,
 so the default build holds the same logic.

@@ -208,8 +208,8 @@ The cost is 25 more rows per code, 2,500 table flops in all.
 
 A jump takes d + 28 clocks from the clock the request is taken to the clock
 on which ``o_rsp_valid`` is high: one to take it, d for the table, 25 for the
-power, one for the product and one for the reduction. The measured latencies
-are listed below. An assertion checks every jump against the 64-clock limit.
+power, one for the product and one for the reduction. The latencies measured
+by ``make test-jump`` are listed below. An assertion checks every jump against the 64-clock limit.
 
 .. list-table:: Jump latency
    :header-rows: 1
@@ -270,7 +270,9 @@ The ports are listed in the following table.
 
 The synthesis results at the slow corner after floorplan are listed in the
 following table. They come from the ACQ_EN = 0, FLL_EN = 0 build at
-2,604 ps, and neither unit has a build parameter. The slack is the worst of
+2,604 ps (``make synth-acq0_fll0``), and neither unit has a build parameter.
+The run was made before the row and bit counters of ``glj_jump`` were given
+a reset. The slack is the worst of
 the paths into and out of the unit. ``glj_pngen`` is not reported apart from
 ``glj_track``, which contains it.
 
