@@ -340,7 +340,8 @@ The schedule of a search is listed below, in clocks.
 
 From the clock of the last captured sample the result leaves after
 8,470 + 8,324 (n - 1) clocks for n batches, measured as 8,470, 25,118 and
-266,515 clocks for 1, 3 and 32 batches. This is within
+266,515 clocks for 1, 3 and 32 batches (``make test-acq_search`` for 1 and 3,
+``make test-acq_budget`` for 32). This is within
 n x ``ACQ_BATCH_CLOCKS`` for every n, so the handoff distance that glj_ctrl
 builds from ``ACQ_BATCH_CLOCKS`` holds at one sample per clock.
 
