@@ -234,7 +234,7 @@ mutants:
 	@scripts/mutants_run.sh
 
 # ============================================================================
-# Accuracy runs, outside the per-landing checks
+# Accuracy runs, outside make ci
 # ============================================================================
 
 include dv/accuracy/accuracy.mk

@@ -1,4 +1,9 @@
 #!/usr/bin/env python3
+# ============================================================================
+# gen_recip.py
+# Regression denominator table for glj_freq
+# ============================================================================
+
 """Write rtl/freq/glj_recip_table.sv, the regression denominator table.
 
 Entry N holds 12 / (N (N^2 - 1)) as a 32-bit mantissa normalised to

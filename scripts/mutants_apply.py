@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # mutants_apply.py
-# Replaces one line of a copied file with its mutant text
+# Replaces one line of a copy with its mutant
 # ============================================================================
 import sys
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # mutants_lines.py
-# Lists RTL statements that can take a fault from the operator list
+# RTL statements that an operator can fault
 # ============================================================================
 import re
 import sys

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # mutants_pick.py
-# Picks each drawn line's fault from the fixed operator list
+# Fault of each drawn line from the operator list
 # ============================================================================
 import re
 import sys

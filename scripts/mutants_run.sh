@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # ============================================================================
 # mutants_run.sh
-# Applies each mutant to a copy and runs its test
+# Each mutant on a copy against its test
 # ============================================================================
 set -uo pipefail
 cd "$(dirname "$0")/.."

@@ -1,6 +1,6 @@
 # ============================================================================
 # pnr_metrics.tcl
-# Figures of one routed unit: area, macros, slack at both corners, power
+# Area, macros, slack and power of one routed unit
 # ============================================================================
 #
 # Run by the flow's run target after detailed route, so RESULTS_DIR and the

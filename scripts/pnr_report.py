@@ -1,4 +1,9 @@
 #!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py
+# Per-unit layout figures from the flow reports
+# ============================================================================
+
 """Per-unit layout figures from the OpenROAD flow's reports.
 
 Usage: pnr_report.py PNR_ROOT UNIT [UNIT ...]

@@ -1,6 +1,6 @@
 # ============================================================================
 # m03_rows25_width25.eqy
-# XOR tree of glj_jump, 25 rows of 25 bits, mutant m03
+# Mutant m03, glj_jump XOR tree, 25 x 25 bits
 # ============================================================================
 
 # The mutated loop indexes one node past each level, which slang reports as

@@ -1,6 +1,6 @@
 # ============================================================================
 # m03_rows49_width25.eqy
-# XOR tree of glj_jump, 49 rows of 25 bits, mutant m03
+# Mutant m03, glj_jump XOR tree, 49 x 25 bits
 # ============================================================================
 
 # The mutated loop indexes one node past each level, which slang reports as

@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_channelizer_pkg.sv
-// Reference pulse, code and block stand-in for the calibration test
+// Reference pulse, code and block for the calibration test
 // ============================================================================
 
 // Classes take the names of what they model, not of the file

@@ -1,6 +1,6 @@
 // ============================================================================
 // glj_ctrl_tb_pkg.sv
-// Register map, code arithmetic and records for the ctrl test
+// Register map, code arithmetic and records for tb_ctrl
 // ============================================================================
 
 package glj_ctrl_tb_pkg;

@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_head.sv
-// Random and directed test of glj_head against a channel model
+// glj_head against a channel model, random and directed
 // ============================================================================
 
 module tb_head #(
