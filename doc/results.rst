@@ -27,8 +27,7 @@ section 8.1 of the specification. Every run also checks each record against
 the model with the tolerances of the verification document, and every run
 below was clean against the model, whose chips follow the fixed point of the
 specification (section 1.1 below). The runs were made before the row and bit
-counters of glj_jump were given a reset, and they have not been repeated
-since.
+counters of glj_jump were given a reset.
 
 .. list-table:: Measured figures
    :header-rows: 1

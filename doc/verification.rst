@@ -751,7 +751,9 @@ accepted miss that is met again is reported for removal.
 
 The figures below come from every test of ``make test`` on seed 1, as
 ``make coverage`` reported them in a run of ``bash .ci/run`` on a clean
-clone. The design reaches 4,606 of 4,643 lines and 880 of 898 branches.
+clone. The design reaches 4,606 of 4,643 lines and 880 of 898 branches. The
+run was made before the reset values of DLL_KP and DLL_KI changed and before
+the row and bit counters of ``glj_jump`` were given a reset.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
