@@ -744,9 +744,9 @@ AGC_BLOCK_LOG2 = 8.
 
 With these gains, blocks of 128 and 256 samples bring the level to within
 0.25 dB of the setpoint in less than 500 µs after a 30 dB step (340 and
-357 µs measured at an Ec/N0 of -17 dB). Blocks of 512 and 1,024 samples take
-longer (523 and 723 µs), because each correction lands a block plus 256
-samples after the previous one.
+357 µs measured at an Ec/N0 of -17 dB by ``make uc4``). Blocks of 512 and
+1,024 samples take longer (523 and 723 µs), because each correction lands a
+block plus 256 samples after the previous one.
 
 The level is rounded half up to an integer 1/64 dB, and a block sum of zero
 is taken as one. The step test and the attack use the rounded level. J is
