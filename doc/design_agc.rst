@@ -5,7 +5,7 @@
    ==========================================================================
 
 ###################################
-AGC unit
+glj_agc design
 ###################################
 
 ``glj_agc`` taps the head output, sums I^2 + Q^2 of every channel whose AGC

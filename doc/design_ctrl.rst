@@ -5,7 +5,7 @@
    ==========================================================================
 
 #####################################
-Head, control and top-level design
+glj_head, glj_ctrl and glj_top design
 #####################################
 
 The head (``glj_head``) is the first stage of the sample pipeline. It owns

@@ -286,7 +286,7 @@ unknown row from being used are listed below.
        sample, which writes a fresh context without reading
    * - Configuration
      - The glj_ctrl start sequence writes both fields before every arm
-       (head, control and top-level design, section 2.4)
+       (glj_head, glj_ctrl and glj_top design, section 2.4)
    * - DLL, FLL, mode
      - ``written_r``, one flop per channel, cleared in reset and by the
        channel's start sample at the update stage, and set by a write. A row

@@ -5,7 +5,7 @@
    ==========================================================================
 
 ###################################
-NCO unit
+glj_nco design
 ###################################
 
 ``glj_nco`` keeps the carrier phase of every channel and derotates the early,

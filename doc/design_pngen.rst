@@ -5,7 +5,7 @@
    ==========================================================================
 
 ###################################
-Code bank and jump engine
+glj_pngen and glj_jump design
 ###################################
 
 The code bank ``glj_pngen`` holds the I and Q code LFSRs of every channel and

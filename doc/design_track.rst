@@ -5,14 +5,14 @@
    ==========================================================================
 
 ###################################
-Correlator unit
+glj_track design
 ###################################
 
 ``glj_track`` despreads the derotated early, prompt and late values of every
 chip with the channel's pilot chip and sums them over each 256-chip segment.
 At the segment's last chip it emits one ``glj_seg_result_t`` to ``glj_freq``.
 The code bank ``glj_pngen`` is instantiated inside it and supplies the chip
-bits and the code index (see the code bank and jump engine document).
+bits and the code index (see the glj_pngen and glj_jump design).
 
 1. Operation
 ============
