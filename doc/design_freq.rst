@@ -576,7 +576,9 @@ valid bits of the pipelines.
 ==========
 
 The budgets measured in the unit tests are listed below. Latencies count
-from the clock on which the segment is at ``i_seg``.
+from the clock on which the segment is at ``i_seg``. The lone-segment figures
+are printed by ``make test-freq_exact`` and the others by
+``make test-freq_noise``, where one interval takes 5,674 / 32 clocks.
 
 .. list-table:: Measured budgets
    :header-rows: 1
