@@ -103,8 +103,9 @@ each unit in the default build are listed below.
 - Synchronous active-low reset, after which every channel is idle and every
   register holds its reset value.
 
-The interface, registers and record formats are specified in
-`doc/interface.rst`, and the design of each unit in `doc/design_*.rst`.
+The interface, registers and record formats are specified in the interface
+specification (`doc/interface.rst`), and each unit is described in its design
+document (`doc/design_*.rst`).
 
 ## Builds
 
@@ -132,7 +133,7 @@ calls its targets in the order of the first table.
 | `make chan-state` | Flip-flop state per channel in both builds, against the reset state table of the interface specification, section 1 |
 | `make chan-state-check` | The channel state check against the design and each kind of broken case |
 | `make pnr-report-check` | The layout report reader against a good report and each kind of broken one |
-| `make formal` | SymbiYosys proofs of the FIFO, the head, the jump arbiter and the record path, channel order at the record port included (doc/formal.rst) |
+| `make formal` | SymbiYosys proofs of the FIFO, the head, the jump arbiter and the record path, channel order at the record port included (formal verification document) |
 | `make xstart` | glj_top from unknown state through reset, the Yosys netlist in Icarus |
 | `make mutants` | Planted one-line faults of dv/mutants/mutants.tsv, each run against its test or proved equivalent by eqy |
 
@@ -164,26 +165,30 @@ The other targets are listed below. They are not part of `make ci`.
 | `make acq_mc` | NumPy Monte Carlo of the specified acquisition, compared with the uc3 runs on disk |
 | `make clean` | Removes the outputs of lint, test, coverage, elaboration, the channel state check, synthesis, formal and mutant runs |
 
-The accuracy and acquisition runs are described in doc/results.rst.
+The accuracy and acquisition runs are described in the measured accuracy
+document.
 Tests listed in `dv/known_failures.txt` are reported as known issues and do
 not fail the run. Tests with the same top and options share one simulator.
 
 Software sees the block through the C header `sw/glj_regs.h`
-(doc/software.rst). The `regs` test compiles it and compares every offset,
-field and reset value with the register package and the tables of
-doc/interface.rst.
+(register header document). The `regs` test compiles it and compares every
+offset, field and reset value with the register package and the tables of
+the interface specification.
 
 ## Results
 
 The use-case figures are from seed 1 on the reset loop gains (DLL_KP 2,048,
 DLL_KI 32,768). `make uc3` was run again on them and gave the same figures.
-The `uc3_long` figures were measured before the DLL gains and the model's
-chip rounding changed and have not been rerun since.
+The `uc3_long` figures were measured before the registered acquisition
+start of glj_ctrl, the new reset DLL gains, the model's chip rounding and
+the reset of the glj_jump counters, and have not been rerun since. The other
+accuracy figures and the coverage figures predate the glj_jump counter
+reset.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.383 Hz = 1.041 × CRB, 1.000 × model | `make uc1` |
-| Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.422 Hz = 1.060 × CRB, 1.000 × model | `make uc1_open` |
+| Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.421 Hz = 1.059 × CRB, 1.000 × model | `make uc1_open` |
 | Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01326 chip | `make uc2` |
 | Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00002 chip | `make uc2` |
 | Use case 3, acquired in one dwell at −20 dB, 1,024-chip window, carrier within ±2 kHz | ≥ 95 of 100 | 97 of 100 | `make uc3` |
@@ -195,13 +200,13 @@ chip rounding changed and have not been rerun since.
 | Use case 4, settling after 30 dB, L = 128, 256 | ≤ 500 µs | 340 and 357 µs | `make uc4` |
 | Use case 4, settling after 30 dB, L = 512, 1,024 | ≤ 500 µs | 523 and 723 µs (miss) | `make uc4` |
 | Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | +0.002, −0.010, −0.008, −0.006 dB, no lock lost, all 896 records agree with the model | `make uc4` |
-| Corner, unwrap near half a turn per segment | no slip | 2.20 × CRB, no slip | `make corners` |
+| Corner, unwrap with a residual near half a turn per segment | ≤ 5 × CRB, no slip | 2.20 × CRB, largest residual 0.4997 turn, no slip | `make corners` |
 | Corner, truncated periods with ±10 ppm code Doppler | ≤ 1/64 chip | 0.0104 chip worst (period of 3 chips) | `make corners` |
 | Corner, ±10 ppm code Doppler over 900 segments | ≤ 1/64 chip | 0.0054 chip | `make corners` |
 | NCO SFDR, 22 frequency words | ≥ 90 dBc | 109.1 dBc worst | `make test-nco_sfdr` |
 | CORDIC angle and magnitude, 997,319 vectors | Bit for bit the recurrence of the interface specification, section 7.1 | 0 mismatches, angle within 0.825 LSB of the exact one | `make test-freq_cordic` |
 | Jump latency, degree 2 and 25 | < 64 cycles | 30 and 53 cycles | `make test-jump` |
-| Segment table write, 32 segments back to back | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
+| DLL discriminator table write, last of 32 segments ending on consecutive clocks | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Interval finalisation, 32 channels together | ≤ 76,800 clocks | 5,674 clocks | `make test-freq_noise` |
 | Coverage of the RTL, lines and branches | ≥ 90 % | 99.2 % of lines, 98.0 % of branches, every cover point of the test plan hit | `make coverage` |
 | Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +254 ps worst setup slack, no negative slack | `make synth-default` |
@@ -250,8 +255,8 @@ the default build, +338 ps without acquisition and FLL). The paths that
 missed the clock in the earlier run of this design, from the APB write
 strobe and from glj_head's start event to the acquisition queue, no longer
 exist: commands act from registers on their completing clock and the start
-event is registered before the queue (doc/design_ctrl.rst, sections 2.2 and
-2.5). Elsewhere the worst paths run into glj_freq from glj_ctrl's
+event is registered before the queue (glj_head, glj_ctrl and glj_top design,
+sections 2.2 and 2.5). Elsewhere the worst paths run into glj_freq from glj_ctrl's
 configuration write to a table's write enable, into glj_agc to the loop
 table's write mask, and into glj_interp and glj_nco from a multiplier's
 input register to its product register.
@@ -276,13 +281,13 @@ output delays of 30 % of the period (5 % for hold) on every port of the
 unit, parasitics extracted from the routing and power at the slow corner
 with the tool's default switching activity. The port delays are now taken
 from the clock at a register's clock pin, and hold is repaired once more
-after detailed route on extracted parasitics (doc/flow.rst sections 6.1 and
+after detailed route on extracted parasitics (build flow, sections 6.1 and
 6.2). The units in the table other than interp_dll were laid out before
 one or both of these changes, as its last two columns say, and have not
 been rerun. The figures
 are printed by `make pnr-report`. A unit of 21,000 to 26,000 cells takes
 about one and a half hours on the shared machine with another layout beside
-it, 40 to 60 minutes of it in detailed route (doc/flow.rst section 6.3), so
+it, 40 to 60 minutes of it in detailed route (build flow, section 6.3), so
 only the units below have been laid out so far. Every unit laid out meets
 setup with margin and ends without DRC violations. Two units with register
 files, laid out before the hold repair after detailed route, end a few ps
@@ -331,7 +336,7 @@ are listed in `dv/known_failures.txt`.
   0.017 LSB. Both figures come from a calculation of the specified fixed
   point against the ideal values, not from a make target.
 - An accuracy trial run alone does not always give the records it gives in
-  its run of 32 trials (doc/results.rst section 2.1). The cause has not been
+  its run of 32 trials (measured accuracy, section 2.1). The cause has not been
   traced.
 - `make uc3` meets both targets on seed 1 with carrier offsets within
   ±2 kHz (97 acquisitions, no false alarm), but the design as specified
@@ -347,7 +352,7 @@ are listed in `dv/known_failures.txt`.
 - The specification leaves open the order in which cells and straddles enter
   the acquisition peak list, the rounding of the straddle weight and of the
   derotation, so the model compares those with tolerances
-  (doc/verification.rst section 2).
+  (verification, section 2).
 - The record path is proven with source queues of one record for framing,
   order and channel order at the port, because the solver does not decide
   queues of two since the order queue was added.
@@ -372,12 +377,12 @@ are listed in `dv/known_failures.txt`.
   with the port delays of the ideal clock (1,462 hold endpoints, the
   resizer's limit of 4,936 buffers reached, −165 ps left at the write data
   of its snapshot FIFO, which comes straight from an input), which led to
-  the port delays at a register's clock pin (doc/flow.rst section 6.1).
+  the port delays at a register's clock pin (build flow, section 6.1).
   With them its clock tree step inserted 7 hold buffers and global route 1,
   and the run was stopped in its first detailed route iteration (70 % done
   after 22 minutes) to free the machine at the end of the working session.
 - Layout hold at the fast corner: track and acq_energy in the table above
-  were laid out before the hold repair after detailed route (doc/flow.rst
+  were laid out before the hold repair after detailed route (build flow,
   section 6.2). They and interp_dll ended short of hold at a register file's input, where the data comes from
   a register without logic and the register file asks for 50 ps of hold,
   because the skew between the register file's clock pin and the launching
@@ -392,7 +397,7 @@ are listed in `dv/known_failures.txt`.
     and +2.02 ps after one repair pass, which closes it.
   - acq_energy: −6.3 ps at the write data of its peak-order register file.
     The repair on a copy of its global-route result, run by hand, gave
-    +0.06 ps (doc/flow.rst section 6.2), but `make pnr-acq_energy` has not
+    +0.06 ps (build flow, section 6.2), but `make pnr-acq_energy` has not
     been run again.
   track has not been laid out again with the repair.
 - One mutant (m01) is waived: the mutated half-band declares zero-length
