@@ -56,7 +56,7 @@ The targets and their pass criteria are listed in the following table.
        a DRC count that the report and the log give differently)
    * - ``make formal``
      - SymbiYosys (smtbmc, abc pdr)
-     - Every proof of doc/formal.rst is decided and holds, and the Verilator
+     - Every proof of the formal verification document is decided and holds, and the Verilator
        runs of the proof wrappers pass
    * - ``make xstart``
      - Yosys netlist of the RTL in Icarus
@@ -343,7 +343,8 @@ clock tree step padded it with hold buffers. In ``freq_finalise`` the input
 ``i_snapshot`` is written straight into the register files of the snapshot
 FIFO. There the clock tree step found 1,462 hold endpoints, stopped at the
 resizer's buffer limit after 4,936 buffers and left −165 ps. With the
-delays taken at a register's clock pin, the same step on the same placement
+delays taken at a register's clock pin, the same step, run by hand on the
+same placement,
 found 7 endpoints (worst −8.1 ps, read and write addresses of the FIFO) and
 cleared them with 7 buffers. The units in the README table that were laid out
 before this change are marked there.
@@ -416,14 +417,16 @@ moves the skew by a further 5.5 ps. After extraction, 38 endpoints of
 bits of ``u_str_ram``, two write data, two write address and two read
 address bits of ``u_ord_ram``). A larger margin in the earlier steps is not
 confined to such paths, because it applies to every endpoint at both
-corners. On the clock tree result of ``acq_energy``, a margin of 20 ps finds
+corners. On the clock tree result of ``acq_energy``, a repair run by hand
+with a margin of 20 ps finds
 254 endpoints and inserts 221 buffers. Of these endpoints, 137 are
 register-file inputs (all 128 write data bits of both register files) and
 116 are flops fed from input ports, whose hold at WC is the 5 % minimum
 input delay against a clock insertion delay of about 210 ps.
 
 The repair was tried on ``acq_energy`` by running the detailed-route and
-fill steps with the script on a copy of the unit's global-route result,
+fill steps with the script by hand on a copy
+of the unit's global-route result,
 followed by ``scripts/pnr_metrics.tcl`` and the report. One pass inserted
 55 hold buffers. The figures are given in the following table. Every net is
 routed, because the step checks it after the script. ``make pnr-interp_dll``
@@ -500,7 +503,8 @@ hold repair after global route and the metrics script take less than 30 s
 each. The repair after detailed route added 920 s to the acq_energy
 route step, most of it the second detailed route (pin access again and
 three iterations), with the machine loaded by other jobs. Global placement without its timing and routability modes
-(``GPL_TIMING_DRIVEN = 0``, ``GPL_ROUTABILITY_DRIVEN = 0``) took 41 s
+(``GPL_TIMING_DRIVEN = 0``, ``GPL_ROUTABILITY_DRIVEN = 0``), run by hand,
+took 41 s
 instead of 144 s on the same input, but the wire length rose by 16 %, which
 detailed route would have to pay for, so neither is set.
 

@@ -1,6 +1,6 @@
 # ============================================================================
 # pnr.mk
-# Layout of each unit of the default build in the OpenROAD flow
+# Layout of each unit in the OpenROAD flow
 # ============================================================================
 #
 # The whole glj_top does not fit one ASAP7 layout run on a 24 GB machine, so
