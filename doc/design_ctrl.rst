@@ -440,7 +440,11 @@ drops the registered start, so the channel never joins the acquisition
 queue. A STOP on the clock of the event masks the event itself (section
 2.3). The started record is queued on the clock of the event, and a STOP
 that completes before the record has left drops it by the generation check
-of section 2.6.
+of section 2.6. A STOP on the clock right after the started event therefore
+drops the started record together with the rest of the run, and software
+sees a stopped record without a started one, which section 5.4 of the
+interface specification allows. From two clocks after the event on, the
+started record is kept.
 
 The head of the queue becomes a registered ``glj_acq_cmd_t`` built from the
 acquisition configuration table and the state table, both read one clock

@@ -288,6 +288,73 @@ after 3 minutes to free memory for other jobs on the machine, so
 the C++ build runs, so the run needs about 12 GB with four compile jobs. The
 Verilator run has not been made on the default build.
 
+5.2 Netlist simulation results
+------------------------------
+
+The runs of section 5.1 are listed with their results in the following
+table.
+
+.. list-table:: Netlist simulation results
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make xstart-netlist-acq0_fll0``
+     - Fails. The control outputs are known in reset and for the first 140
+       clocks after it. From the first START_AT on, ``m_axis_rec_tvalid``,
+       ``m_axis_rec_tlast`` and ``o_irq`` are unknown.
+   * - ``make xstart-netlist-default``
+     - Fails on the same clock with the same outputs
+   * - ``make xstart-netlist-jump``
+     - Passes on the ``glj_jump`` netlist with the reset of its row and bit
+       counters, and fails on the netlist without it
+   * - ``make gls-acq0_fll0``
+     - No result, because the C++ build of the model was stopped
+   * - ``make gls-default``
+     - Not run
+
+The failure of ``make xstart-netlist`` was traced in the ``acq0_fll0``
+netlist. The row counter ``row_pos_r`` of ``glj_jump`` had no reset, and
+synthesis folded its hold path into its load, so its next value depended on
+its own output even on the clock that loads the code degree. The logic gives
+the same value for either output, but the simulation kept it unknown. The
+end-of-table compare then carried the unknown into ``state_r`` and on to the
+start, its event record and the interrupt. The same testbench passes on the
+RTL with the macros mapped. The row and bit counters of ``glj_jump`` are now
+reset, but ``make xstart-netlist`` has not been repeated on new netlists of
+``glj_top``.
+
+5.3 Synthesis results
+---------------------
+
+Both builds were synthesized with their per-channel state in register-file
+tables (section 7.2). The default build maps to 99 ``fakeregfile_32x46``,
+5 ``fakeregfile_128x64`` and one ``fakeram7_2048x39``, and the build with
+``ACQ_EN = 0`` and ``FLL_EN = 0`` to 84 and 3 register files. The figures
+are those of the report of ``make synth-default`` and
+``make synth-acq0_fll0`` after floorplan, with wire-load models and no
+placement. The timing repair of the floorplan found no setup violation in
+either build. Hold is reported at the BC corner with an ideal clock, before
+the clock tree and any hold repair, and is −2 ps in both builds. The layout
+runs repair hold after the clock tree (section 6.2).
+
+Both runs predate two small RTL changes. Three sequencing counters of
+``glj_jump`` were given a reset, which adds one flop in a synthesis of the
+unit, and DLL_KP and DLL_KI were given new reset values.
+
+In both builds the worst path runs from the channel register of an APB
+access in ``glj_ctrl`` to the write mask of its configuration table
+(+254 ps in the default build, +338 ps without acquisition and FLL). The
+paths that missed the clock in an earlier run of this design, from the APB
+write strobe and from the start event of ``glj_head`` to the acquisition
+queue, no longer exist. Commands now act from registers on their completing
+clock, and the start event is registered before the queue (glj_head,
+glj_ctrl and glj_top design, sections 2.2 and 2.5). Elsewhere the worst
+paths run into ``glj_freq`` from the configuration write of ``glj_ctrl`` to
+a table's write enable, into ``glj_agc`` to the write mask of the loop
+table, and into ``glj_interp`` and ``glj_nco`` from the input register of a
+multiplier to its product register.
+
 6. Layout
 =========
 
@@ -331,6 +398,34 @@ route (section 6.2). The layout units are listed below.
      - ``glj_acq_corr``, ``glj_acq_energy``, ``glj_acq_peaks``,
        ``glj_acq_decide``
      - ``CELLS = 32`` for the correlators, one eighth of the bank
+
+A unit below 60,000 cells is laid out alone. Four units of the default build
+are larger and are laid out as their submodules, each below 60,000 cells, or
+as a slice. Their cell counts after synthesis are listed in the following
+table.
+
+.. list-table:: Units laid out in parts, cells after synthesis
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Parts
+   * - ``glj_acq``
+     - 197,204
+     - Bank of 256 correlator cells, about 159,300 cells, laid out as a
+       slice of 32 cells
+   * - ``glj_interp``
+     - 126,214
+     - Half-band filter 31,320, three Farrow points 77,651 together, DLL
+       6,305
+   * - ``glj_freq``
+     - 104,673
+     - Input stage with the CORDIC 44,478, segment unit 26,203, finaliser
+       24,510, FLL 8,413
+   * - ``glj_ctrl``
+     - 62,130, just above the limit
+     - Record path 29,128, register block 10,781, its own logic 9,223,
+       acquisition control 6,912, start loader 4,881
 
 6.1 Port budgets
 ----------------
@@ -541,6 +636,72 @@ Detailed route stays the largest step, and global route, with its pin
 access, the second, so a unit of about 25,000 cells takes about one and a
 half hours on this machine.
 
+6.4 Results
+-----------
+
+The figures of every unit laid out are printed by ``make pnr-report`` and
+kept in the layout table of the README, which also says whether a unit ran
+with the port delays of section 6.1 and the repair after detailed route of
+section 6.2. A unit laid out before one or both of these changes has not been
+run again. The figures are taken with the constraints of section 5,
+parasitics extracted from the routing and power at the WC corner with the
+default switching activity of the tool. Every unit laid out meets setup with
+margin and ends without DRC violations.
+
+Eleven of the twenty layout units have been laid out. ``nco``,
+``ctrl_rec``, ``ctrl_regs``, ``ctrl_acq``, ``ctrl_load``,
+``interp_halfband``, ``freq_input``, ``freq_segment`` and ``freq_finalise``
+have no finished layout, because a unit of about 25,000 cells takes about
+one and a half hours on the shared machine (section 6.3) and at most two
+layouts run at once. ``freq_finalise`` first ran with the port delays of the
+ideal clock and stopped in the clock tree step (section 6.1), which led to
+the port delays at a register's clock pin. With them its clock tree step
+inserted 7 hold buffers and global route 1, and the run was stopped in its
+first detailed route iteration (70 % done after 22 minutes) to free the
+machine.
+
+Three units with register files ended short of hold at BC before the repair
+after detailed route, each at a register-file input whose data comes from a
+register without logic (section 6.2). The register file asks for 50 ps of hold, and the skew between its
+clock pin and the launching flop moves by several ps from the global-route
+estimate to the extracted wires. The runs of these units are listed in the
+following table.
+
+.. list-table:: Hold at BC of the units with register-file misses
+   :header-rows: 1
+
+   * - Unit
+     - Run
+     - Worst hold slack, ps
+   * - ``track``
+     - ``make pnr-track``, before the repair after detailed route
+     - −0.55 (−1 in the report)
+   * - ``track``
+     - Hold margin of 20 ps
+     - None, stopped in the clock tree step at the resizer's buffer limit
+       (2,315 hold buffers)
+   * - ``interp_dll``
+     - Before the repair after detailed route, default margin
+     - −1.6
+   * - ``interp_dll``
+     - Before the repair after detailed route, clock-tree margin of 5 ps
+       (183 hold buffers)
+     - −1.5
+   * - ``interp_dll``
+     - ``make pnr-interp_dll`` with the repair after detailed route and the
+       port delays of section 6.1
+     - −1.24 after the route, +2.02 after one repair pass
+   * - ``acq_energy``
+     - ``make pnr-acq_energy``, before the repair after detailed route
+     - −6.3, at the write data of its peak-order register file
+   * - ``acq_energy``
+     - The repair after detailed route run by hand on a copy of the
+       global-route result
+     - +0.06
+
+``track`` has not been laid out again with the repair, and
+``make pnr-acq_energy`` has not been run again.
+
 7. Common cells
 ===============
 
@@ -597,6 +758,45 @@ no defined output after an idle or write cycle, so a mapped wrapper holds the
 last read word in a register of WIDTH bits and selects it while no new read
 data is due. The simulation models in ``rtl/macros`` drive unknown data in
 that case to prove the hold.
+
+The macros of each unit of the default build are listed in the following
+table.
+
+.. list-table:: Macros per unit, default build
+   :header-rows: 1
+
+   * - Unit
+     - Tables
+     - Macros
+   * - ``glj_head``
+     - Arm table
+     - 1 ``fakeregfile_32x46``
+   * - ``glj_interp``
+     - Context, configuration, DLL, FLL and mode tables, DLL integrator
+     - 19 ``fakeregfile_32x46``
+   * - ``glj_nco``
+     - Phase and frequency
+     - 2 ``fakeregfile_32x46``
+   * - ``glj_track``
+     - Correlator context, code bank context and configuration
+     - 12 ``fakeregfile_32x46``
+   * - ``glj_agc``
+     - Power context, apply index, loop state, gain word
+     - 6 ``fakeregfile_32x46``
+   * - ``glj_freq``
+     - Segment FIFO, context, segment state, FLL state and correction, snapshot
+       queue, configuration
+     - 37 ``fakeregfile_32x46``
+   * - ``glj_ctrl``
+     - Configuration copies, gain, acquisition configuration and state, check
+       table, record FIFO
+     - 22 ``fakeregfile_32x46``, 3 ``fakeregfile_128x64``
+   * - ``glj_acq``
+     - Capture buffer, noncoherent sums
+     - 1 ``fakeram7_2048x39``, 2 ``fakeregfile_128x64``
+   * - ``glj_jump``, ``glj_jump_arb``
+     - None
+     - None
 
 7.3 FIFO
 --------

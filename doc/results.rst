@@ -568,7 +568,9 @@ raises more than one false alarm with probability 0.16. The pass of
 Each of the three misses of that run (trials 73, 82 and 97 at 1,400, 813
 and 748 Hz) had its peak 0 within a quarter chip of the true phase, with
 E0 · cells / noise sum at 2.103, 2.260 and 2.503, below the threshold of
-2.578. No noise-only search exceeded 2.493.
+2.578. No noise-only search exceeded 2.493. The first 100 trials of the
+``make uc3_long`` run on seed 2 acquired 93. Margin needs a change of the
+specification (threshold, dwells or frequency bins).
 
 6.1 Conditions
 --------------
@@ -842,3 +844,40 @@ The same runs found S_A one or two samples after the channel's next sample
 when samples followed START_ACQ within a few clocks. The start is loaded in
 15 clocks, which section 5.6 of the specification now states, and the runs
 wait 4,096 clocks after the last START_ACQ, so every start index is known.
+
+7. Limits
+=========
+
+7.1 AGC settling with long blocks
+---------------------------------
+
+With blocks of 512 and 1,024 samples the AGC takes 523 and 723 µs to settle
+within 0.25 dB after a 30 dB step (``make uc4``), against 500 µs. Section 4
+gives the cause. Two changes were made against it, first a step update with
+block realignment and loop gains per block length, then a clip term in the
+attack. Both are part of the design, and the two block lengths still miss.
+
+7.2 Truncated codes
+-------------------
+
+A code truncated to a few chips can have a much smaller correlation slope
+than a long code. For six of the nine degree-2 I and Q pairs it is 0.34 of a
+long code's at a period of 3 chips, and it falls to 0.23 at a period of 5
+(section 7.3 of the specification). The DLL and the coherent residual of the
+record then work at that share of their gain. With the reset gains
+``make corners`` passes at a period of 3 chips with ±10 ppm of code Doppler
+(0.0104 chip on seed 1, section 4). A NumPy simulation of the loop on the weakest such codes passes
+1/64 chip in only 91 to 97 % of noise draws at a period of 3 chips and in 62
+to 78 % at a period of 5. The simulation is not a make target.
+
+7.3 Chip rounding
+-----------------
+
+The interpolated and the derotated chips are rounded to the input LSB
+(section 6 of the specification), which adds about 0.29 LSB RMS per
+component. At the AGC setpoint this is far below the noise. After a level
+step down of 30 dB, before the AGC has corrected it, the chips of a channel
+carry only a few LSB, and the rounding becomes a visible part of their
+error. The Horner floors of the Farrow stage also leave a constant bias of
+about 0.017 LSB. Both figures come from a calculation of the specified fixed
+point against the ideal values, not from a make target.

@@ -647,6 +647,13 @@ The tests below run in ``make test`` on seed 1. Every test uses
        search, the other two must acquire in start order, a fresh START_ACQ
        must acquire normally, and a tracking channel runs on throughout.
 
+``top_cmd_report_race`` bounds the switch of start events and track
+decisions against their ``CH_STATUS`` change from below only. A STOP one
+clock after either report is accepted in the new state and drops the
+report's record by generation, as sections 5.4 and 12 of the specification
+allow, and the specification gives no record latency that would bound the
+switch from above.
+
 The channel state check (``make chan-state``, build flow document, section
 8) is a structural check of both shipped builds and runs apart from ``make
 test``. No flop or writable array outside the RAM wrappers may hold
