@@ -13,11 +13,10 @@ code phase of the pilot, its carrier frequency by phase-slope regression over
 up to 150 segments of 256 chips, and its level, and it closes an AGC loop in
 1/64 dB steps through the channelizer that feeds it. All 32 channels share one
 input stream at up to one sample per clock at 384 MHz. The block is written in
-SystemVerilog for the ASAP7 flow. Both shipped builds meet the 384 MHz clock
-at the slow corner after synthesis and floorplan (`make synth`). No release
-version is named yet, because the layout of every unit is still open and
-the synthesized netlist has not yet passed its simulations (see Known
-issues).
+SystemVerilog for the ASAP7 flow, and both shipped builds meet the 384 MHz
+clock at the slow corner after synthesis and floorplan (`make synth`). No
+release version is named yet, because not every unit has been laid out and
+the synthesized netlist has not yet passed its simulations (Known issues).
 
 ## Block diagram
 
@@ -57,20 +56,8 @@ reports missing loop table entries to `glj_ctrl`.
 
 Per-channel state lives in RAM tables next to the logic that reads it, one
 writer per table, so flip-flops hold only the state that reset must clear.
-With `GLJ_MACROS` each table maps to ASAP7 register-file tiles. The macros of
-each unit in the default build are listed below.
-
-| Unit | Tables | Macros |
-|---|---|---|
-| glj_head | Arm table | 1 `fakeregfile_32x46` |
-| glj_interp | Context, configuration, DLL, FLL and mode tables, DLL integrator | 19 `fakeregfile_32x46` |
-| glj_nco | Phase and frequency | 2 `fakeregfile_32x46` |
-| glj_track | Correlator context, code bank context and configuration | 12 `fakeregfile_32x46` |
-| glj_agc | Power context, apply index, loop state, gain word | 6 `fakeregfile_32x46` |
-| glj_freq | Segment FIFO, context, segment state, FLL state and correction, snapshot queue, configuration | 37 `fakeregfile_32x46` |
-| glj_ctrl | Configuration copies, gain, acquisition configuration and state, check table; record FIFO | 22 `fakeregfile_32x46`, 3 `fakeregfile_128x64` |
-| glj_acq | Capture buffer; noncoherent sums | 1 `fakeram7_2048x39`, 2 `fakeregfile_128x64` |
-| glj_jump, glj_jump_arb | None | – |
+With `GLJ_MACROS` each table maps to ASAP7 register-file tiles, listed per
+unit in the build flow, section 7.2.
 
 ## Features
 
@@ -92,8 +79,7 @@ each unit in the default build are listed below.
   256-chip coherent and 16-fold noncoherent cell and straddle energies,
   a four-entry peak list and a threshold on the noise floor, windows of up
   to 4,096 chips, a queue in start order, retries and handoff to pull-in at a
-  fixed distance from the capture. `glj_jump_arb` shares the jump engine
-  between the replica lane and the start loader, the replica lane first.
+  fixed distance from the capture.
 - Per-channel AGC over blocks of 128 to 1,024 samples with a log2 table,
   a PI loop with gains per block length, a step update above 2 dB, fast
   attack on saturation with a clip term, block realignment after a large
@@ -166,24 +152,17 @@ The other targets are listed below. They are not part of `make ci`.
 | `make clean` | Removes the outputs of lint, test, coverage, elaboration, the channel state check, synthesis, formal and mutant runs |
 
 The accuracy and acquisition runs are described in the measured accuracy
-document.
-Tests listed in `dv/known_failures.txt` are reported as known issues and do
-not fail the run. Tests with the same top and options share one simulator.
-
-Software sees the block through the C header `sw/glj_regs.h`
-(register header document). The `regs` test compiles it and compares every
-offset, field and reset value with the register package and the tables of
-the interface specification.
+document. Software sees the block through the C header `sw/glj_regs.h`
+(software header document). The `regs` test checks every offset, field and
+reset value in it against the register package and the interface tables.
 
 ## Results
 
-The use-case figures are from seed 1 on the reset loop gains (DLL_KP 2,048,
-DLL_KI 32,768). `make uc3` was run again on them and gave the same figures.
-The `uc3_long` figures were measured before the registered acquisition
-start of glj_ctrl, the new reset DLL gains, the model's chip rounding and
-the reset of the glj_jump counters, and have not been rerun since. The other
-accuracy figures and the coverage figures predate the glj_jump counter
-reset.
+The use-case figures are from seed 1 on the reset DLL gains (DLL_KP 2,048,
+DLL_KI 32,768), on which `make uc3` was repeated with the same figures. The
+`uc3_long` figures predate the registered acquisition start of glj_ctrl, the
+new reset DLL gains, the model's chip rounding and the reset of the glj_jump
+counters. The other accuracy and the coverage figures predate that reset.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -211,87 +190,38 @@ reset.
 | Coverage of the RTL, lines and branches | ≥ 90 % | 99.2 % of lines, 98.0 % of branches, every cover point of the test plan hit | `make coverage` |
 | Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +254 ps worst setup slack, no negative slack | `make synth-default` |
 | Hold at the fast corner, default build, after floorplan, ideal clock | | −2 ps before any hold repair | `make synth-default` |
-| Cells, default build | | 604,102 cells, 73,144 flops, 105 macros (previous design 828,802 cells, 53 macros) | `make synth-default` |
-| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +338 ps worst setup slack, no negative slack (previous design +718 ps) | `make synth-acq0_fll0` |
+| Cells, default build | | 604,102 cells, 73,144 flops, 105 macros | `make synth-default` |
+| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +338 ps worst setup slack, no negative slack | `make synth-acq0_fll0` |
 | Hold at the fast corner, ACQ_EN=0 FLL_EN=0, after floorplan, ideal clock | | −2 ps before any hold repair | `make synth-acq0_fll0` |
-| Cells, ACQ_EN=0 FLL_EN=0 | | 387,939 cells, 51,250 flops, 87 macros (previous design 570,929 cells, 50 macros) | `make synth-acq0_fll0` |
+| Cells, ACQ_EN=0 FLL_EN=0 | | 387,939 cells, 51,250 flops, 87 macros | `make synth-acq0_fll0` |
 
 ### Synthesis
 
-Both builds were synthesized with their per-channel state in register-file
-tables. The default build maps to 99 `fakeregfile_32x46`, 5
-`fakeregfile_128x64` and one `fakeram7_2048x39` macro, the ACQ_EN=0
-FLL_EN=0 build to 84 and 3 `fakeregfile` macros. The figures are from the
-report of `make synth-default` and `make synth-acq0_fll0` after floorplan
-(scripts/synth_report.tcl), with wire-load models and no placement. The
-floorplan's timing repair found no setup violation in either build. Both
-runs predate two small RTL changes, the reset of three sequencing counters
-of glj_jump (one flop more in a synthesis of the unit) and the new reset
-values of DLL_KP and DLL_KI. Hold is
-reported at the fast corner with an ideal clock, before the clock tree and
-any hold repair.
+The table below splits both builds by unit, from the report of
+`make synth-default` and `make synth-acq0_fll0` after floorplan (slow corner,
+data pins only, slack in ps of paths into and out of each unit, – for a unit
+left out). Conditions and worst paths are in the build flow, section 5.3.
 
-The table below splits both builds of this design by unit (slow corner,
-data pins only, slack in ps of paths into and out of each unit) and gives
-the cells of the previous design, in which the per-channel configuration and
-loop state were flip-flop arrays. A dash marks a unit that the build leaves
-out. The previous design's flops per unit were not reported.
-
-| Unit | Default: cells, flops, macros | Default: slack to / from | ACQ_EN=0 FLL_EN=0: cells, flops, macros | ACQ_EN=0 FLL_EN=0: slack to / from | Previous default: cells | Previous ACQ_EN=0 FLL_EN=0: cells |
-|---|---|---|---|---|---|---|
-| glj_acq | 197,204, 19,615, 3 | 1,386 / 1,386 | – | – | 194,007 | – |
-| glj_agc | 26,800, 2,693, 6 | 1,180 / 1,180 | 26,965, 2,687, 6 | 1,199 / 1,199 | 47,409 | 47,257 |
-| glj_ctrl | 62,130, 9,033, 25 | 254 / 254 | 53,737, 7,743, 16 | 338 / 338 | 141,453 | 111,304 |
-| glj_freq | 104,673, 18,068, 37 | 957 / 1,268 | 95,711, 17,183, 33 | 957 / 1,268 | 134,580 | 107,231 |
-| glj_head | 8,873, 1,487, 1 | 1,554 / 1,389 | 8,873, 1,487, 1 | 1,554 / 1,508 | 15,980 | 15,980 |
-| glj_interp | 126,214, 13,508, 19 | 1,215 / 1,215 | 124,492, 13,421, 17 | 1,215 / 1,215 | 158,123 | 152,591 |
-| glj_jump | 27,064, 2,960, 0 | 1,980 / 1,980 | 27,442, 2,960, 0 | 1,975 / 1,975 | 27,445 | 27,040 |
-| glj_nco | 40,536, 3,608, 2 | 1,287 / 1,287 | 40,336, 3,598, 2 | 1,287 / 1,287 | 50,796 | 51,094 |
-| glj_track | 10,280, 2,170, 12 | 1,616 / 1,616 | 10,375, 2,170, 12 | 1,616 / 1,616 | 58,681 | 58,424 |
-
-In both builds the worst path runs from the channel register of an APB
-access in glj_ctrl to the write mask of its configuration table (+254 ps in
-the default build, +338 ps without acquisition and FLL). The paths that
-missed the clock in the earlier run of this design, from the APB write
-strobe and from glj_head's start event to the acquisition queue, no longer
-exist: commands act from registers on their completing clock and the start
-event is registered before the queue (glj_head, glj_ctrl and glj_top design,
-sections 2.2 and 2.5). Elsewhere the worst paths run into glj_freq from glj_ctrl's
-configuration write to a table's write enable, into glj_agc to the loop
-table's write mask, and into glj_interp and glj_nco from a multiplier's
-input register to its product register.
-
-Each unit below 60,000 cells can be laid out alone. Four units are larger,
-so `make pnr` lays them out as their submodules, each below 60,000 cells,
-or as a slice. The submodule counts below are taken after synthesis. In the
-default build glj_acq has 197,204 cells, about 159,300 of them in its bank of 256 correlator cells, which is laid out as a slice of
-32 cells. glj_interp (126,214) splits into the half-band filter (31,320
-cells), three Farrow points (77,651 together) and the DLL (6,305). glj_freq
-(104,673) splits into its input stage with the CORDIC (44,478), the segment
-unit (26,203), the finaliser (24,510) and the FLL (8,413). glj_ctrl
-(62,130) is just above the limit. Its largest submodule is the record path
-(29,128), followed by the register block (10,781), its own logic (9,223),
-the acquisition control (6,912) and the start loader (4,881).
+| Unit | Default: cells, flops, macros | Default: slack to / from | ACQ_EN=0 FLL_EN=0: cells, flops, macros | ACQ_EN=0 FLL_EN=0: slack to / from |
+|---|---|---|---|---|
+| glj_acq | 197,204, 19,615, 3 | 1,386 / 1,386 | – | – |
+| glj_agc | 26,800, 2,693, 6 | 1,180 / 1,180 | 26,965, 2,687, 6 | 1,199 / 1,199 |
+| glj_ctrl | 62,130, 9,033, 25 | 254 / 254 | 53,737, 7,743, 16 | 338 / 338 |
+| glj_freq | 104,673, 18,068, 37 | 957 / 1,268 | 95,711, 17,183, 33 | 957 / 1,268 |
+| glj_head | 8,873, 1,487, 1 | 1,554 / 1,389 | 8,873, 1,487, 1 | 1,554 / 1,508 |
+| glj_interp | 126,214, 13,508, 19 | 1,215 / 1,215 | 124,492, 13,421, 17 | 1,215 / 1,215 |
+| glj_jump | 27,064, 2,960, 0 | 1,980 / 1,980 | 27,442, 2,960, 0 | 1,975 / 1,975 |
+| glj_nco | 40,536, 3,608, 2 | 1,287 / 1,287 | 40,336, 3,598, 2 | 1,287 / 1,287 |
+| glj_track | 10,280, 2,170, 12 | 1,616 / 1,616 | 10,375, 2,170, 12 | 1,616 / 1,616 |
 
 ### Layout
 
-`make pnr` lays out each layout unit of the default build alone in the
-OpenROAD flow on ASAP7 through detailed route, at 2.604 ns with input and
-output delays of 30 % of the period (5 % for hold) on every port of the
-unit, parasitics extracted from the routing and power at the slow corner
-with the tool's default switching activity. The port delays are now taken
-from the clock at a register's clock pin, and hold is repaired once more
-after detailed route on extracted parasitics (build flow, sections 6.1 and
-6.2). The units in the table other than interp_dll were laid out before
-one or both of these changes, as its last two columns say, and have not
-been rerun. The figures
-are printed by `make pnr-report`. A unit of 21,000 to 26,000 cells takes
-about one and a half hours on the shared machine with another layout beside
-it, 40 to 60 minutes of it in detailed route (build flow, section 6.3), so
-only the units below have been laid out so far. Every unit laid out meets
-setup with margin and ends without DRC violations. Two units with register
-files, laid out before the hold repair after detailed route, end a few ps
-short of hold at the fast corner (see Known issues).
+`make pnr` lays out each unit of the default build alone through detailed
+route, and `make pnr-report` prints the table below. glj_acq, glj_interp,
+glj_freq and glj_ctrl exceed 60,000 cells and are laid out as submodules, the
+correlator bank as a slice of 32 of 256 cells. The last two columns give the
+port delays and hold repair of the build flow, sections 6.1 and 6.2, and
+units laid out before them have not been rerun (build flow, section 6.4).
 
 | Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Port delays from | Hold repair after route | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -309,117 +239,58 @@ short of hold at the fast corner (see Known issues).
 
 ## Known issues
 
-Each line names the issue and its reason. Failing tests stay in the suite and
-are listed in `dv/known_failures.txt`.
+Each entry gives the issue, its figure and its reason. Failing tests stay in
+the suite and are listed in `dv/known_failures.txt`.
 
-- `make uc4`: with 512 and 1,024-sample blocks the AGC takes longer than
-  500 µs to settle within 0.25 dB after a 30 dB step (523 and 723 µs). Only
-  three corrections of a 1,024-sample block fit in 500 µs, and the level of
-  one block spreads by about 0.19 dB. Two attempts were made: a step update
-  with block realignment and gains per block length, then a clip term in the
-  attack.
-- Codes truncated to a few chips can have a much smaller correlation slope
-  than a long code (0.34 of it for six of the nine degree-2 I and Q pairs at
-  a period of 3 chips, down to 0.23 at a period of 5), so the DLL and the
-  coherent residual of the record work at that share of their gain. With
-  the reset gains `make corners` passes at a period of 3 chips with
-  ±10 ppm code Doppler (0.0104 chip on seed 1, 0.0095 and 0.0043 on seeds 2
-  and 3), but a NumPy loop simulation of the weakest such codes passes
-  1/64 chip in only 91 to 97 % of noise draws at a period of 3 and 62 to
-  78 % at a period of 5. The simulation is not a make target.
-- The interpolated and the derotated chips are rounded to the input LSB
-  (interface section 6), which adds about 0.29 LSB RMS per component. At
-  the AGC setpoint this is far below the noise, but after a level step down
-  of 30 dB, before the AGC has corrected, the chips of a channel carry only
-  a few LSB and the rounding becomes a visible part of their error. The
-  Horner floors of the Farrow stage also leave a constant bias of about
-  0.017 LSB. Both figures come from a calculation of the specified fixed
-  point against the ideal values, not from a make target.
-- An accuracy trial run alone does not always give the records it gives in
-  its run of 32 trials (measured accuracy, section 2.1). The cause has not been
-  traced.
-- `make uc3` meets both targets on seed 1 with carrier offsets within
-  ±2 kHz (97 acquisitions, no false alarm), but the design as specified
-  acquires with a probability of about 0.95 there (`make uc3_long`, `make
-  acq_mc`, `make acq_theory` agree). A run of 100 trials therefore falls
-  below 95 acquisitions about 37 % of the time and has more than one false
-  alarm about 16 % of the time (seed 2 gave 93 in its first 100). The
-  design loses nothing measurable against the Monte Carlo of the
-  specification. Margin needs a change of the specification (threshold,
-  dwells or frequency bins).
-- `interp_bias_narrow`: the early-late bias reaches 0.004 chip at half-spacing
-  4/64. Spacings from 8/64 (the default) stay within 0.0013 chip.
-- The specification leaves open the order in which cells and straddles enter
-  the acquisition peak list, the rounding of the straddle weight and of the
-  derotation, so the model compares those with tolerances
-  (verification, section 2).
-- The record path is proven with source queues of one record for framing,
-  order and channel order at the port, because the solver does not decide
-  queues of two since the order queue was added.
-- `top_cmd_report_race` checks the switch of start events and track
-  decisions against their CH_STATUS change only from below. A STOP one clock
-  after either report is accepted in the new state and drops the report's
-  record by generation, as interface sections 5.4 and 12 allow, and the
-  specification gives no record latency that would bound it from above.
-- A STOP that completes on the clock right after a START_ACQ's started
-  event drops the started record together with the rest of the run, so
-  software sees a stopped record without a started one. Interface section
-  5.4 allows this, and from two clocks on the started record is kept.
-- Hold at the fast corner after floorplan is −2 ps in both builds, with an
-  ideal clock and before any hold repair. The layout runs repair hold after
-  the clock tree.
-- Layout: eleven of the seventeen layout units have been laid out (the table
-  in the Layout section). nco, ctrl, interp_halfband, freq_input,
-  freq_segment and freq_finalise have no finished layout,
-  because a unit of about 25,000 cells takes about one and a half hours on
-  the shared machine and at most two layouts run at once. Their synthesis figures are
-  in the synthesis section. freq_finalise stopped in the clock tree step
-  with the port delays of the ideal clock (1,462 hold endpoints, the
-  resizer's limit of 4,936 buffers reached, −165 ps left at the write data
-  of its snapshot FIFO, which comes straight from an input), which led to
-  the port delays at a register's clock pin (build flow, section 6.1).
-  With them its clock tree step inserted 7 hold buffers and global route 1,
-  and the run was stopped in its first detailed route iteration (70 % done
-  after 22 minutes) to free the machine at the end of the working session.
-- Layout hold at the fast corner: track and acq_energy in the table above
+- AGC settling after 30 dB takes 523 and 723 µs with 512- and 1,024-sample
+  blocks (`make uc4`), because only three corrections of a 1,024-sample block
+  fit in 500 µs (measured accuracy, section 7.1).
+- Codes truncated to 3 or 5 chips can have 0.34 or 0.23 of a long code's
+  correlation slope, which weakens the DLL. `make corners` passes at 3 chips
+  (0.0104 chip), but a NumPy loop simulation (no make target) passes 1/64
+  chip in only 62 to 97 % of noise draws (measured accuracy, section 7.2).
+- Rounding the chips to the input LSB adds about 0.29 LSB RMS, which shows
+  after a 30 dB step down until the AGC corrects, and the Farrow floors add a
+  0.017 LSB bias. Both are calculated (measured accuracy, section 7.3).
+- An accuracy trial run alone does not always give the records of its run of
+  32 trials, for a cause not yet traced (measured accuracy, section 2.1).
+- `make uc3` acquires 97 of 100, but the specified design acquires with a
+  probability of about 0.95 (`make uc3_long`, `make acq_mc`), so a run of 100
+  misses its count about 37 % of the time (measured accuracy, section 6).
+- `make test-interp_bias_narrow` fails with an early-late bias of 0.004 chip
+  at half-spacing 4/64. The default 8/64 stays within 0.0013 chip (glj_interp
+  design, section 8).
+- The model compares the peak list order and the rounding of the straddle
+  weight and of the derotation with tolerances, because the specification
+  leaves them open (verification, section 2.2).
+- The record path is proven with source queues of one record (`make formal`),
+  because the solver does not decide queues of two since the order queue was
+  added (formal verification, section 6).
+- `top_cmd_report_race` bounds the switch of a report against CH_STATUS from
+  below only, because the specification gives no record latency
+  (verification, section 4).
+- A STOP on the clock after a START_ACQ's started event drops the started
+  record, as the interface specification, section 5.4 allows (glj_head,
+  glj_ctrl and glj_top design, section 2.5).
+- Hold at the fast corner after floorplan is −2 ps in both builds
+  (`make synth`), with an ideal clock and before any hold repair (build flow,
+  section 5.3).
+- `make pnr` has laid out eleven of the twenty layout units, because a unit of
+  about 25,000 cells takes about one and a half hours and at most two layouts
+  run at once (build flow, section 6.4).
+- track (−0.55 ps, `make pnr-track`) and acq_energy (−6.3 ps, +0.06 ps in a
+  hand run of the repair) miss hold at a register-file input, because they
   were laid out before the hold repair after detailed route (build flow,
-  section 6.2). They and interp_dll ended short of hold at a register file's input, where the data comes from
-  a register without logic and the register file asks for 50 ps of hold,
-  because the skew between the register file's clock pin and the launching
-  flop moves by several ps from the global-route estimate to the extracted
-  wires.
-  - track: −0.55 ps (shown as −1). A second attempt with a hold margin of
-    20 ps stopped in the clock tree step at the resizer's buffer limit
-    (2,315 hold buffers).
-  - interp_dll: −1.6 ps at the default margin, −1.5 ps with a clock-tree
-    margin of 5 ps (183 hold buffers). Laid out again with the repair after
-    detailed route and the new port delays, it was −1.24 ps after the route
-    and +2.02 ps after one repair pass, which closes it.
-  - acq_energy: −6.3 ps at the write data of its peak-order register file.
-    The repair on a copy of its global-route result, run by hand, gave
-    +0.06 ps (build flow, section 6.2), but `make pnr-acq_energy` has not
-    been run again.
-  track has not been laid out again with the repair.
-- One mutant (m01) is waived: the mutated half-band declares zero-length
-  arrays, which slang refuses, so eqy cannot read it.
-- The units nco, track, the top level and the common cells drew no row of
-  the 30 mutants.
-- Icarus cannot parse the RTL (named assignment patterns, unpacked array
-  parameters, `inside`), so `make xstart` runs the Yosys netlist of the RTL
-  in Icarus from unknown state.
-- `make xstart-netlist` fails in both builds. The control outputs are known in
-  reset and for the first 140 clocks after it, but from the first START_AT
-  on `m_axis_rec_tvalid`, `m_axis_rec_tlast` and `o_irq` are unknown. The
-  row counter `row_pos_r` of glj_jump had no reset, and synthesis folded its
-  hold path into its load, so its next value depends on its own output even
-  on the clock that loads the code degree. The logic gives the same value for
-  either output, but the simulation keeps it unknown, and the end-of-table
-  compare carries the unknown into `state_r` and on to the start, its event
-  record and the interrupt. This was traced in the `acq0_fll0` netlist, and
-  the default netlist fails on the same clock with the same outputs. The same
-  bench passes on the RTL with the macros mapped. The row and bit counters
-  of glj_jump are now reset, and the unit's netlist passes
-  `make xstart-netlist-jump`, but `make xstart-netlist` has not been repeated
-  on new netlists of glj_top. `make gls` has not yet
-  completed a run: the C++ build of the `acq0_fll0` model was stopped to free
-  memory on the shared machine.
+  sections 6.2 and 6.4).
+- Mutant m01 of `make mutants` is waived, because slang refuses the
+  zero-length arrays of the mutated half-band, so eqy cannot read it
+  (verification, section 7).
+- The draw of the 30 mutants gave no row to nco, track, the top level or the
+  common cells (verification, section 7).
+- Icarus cannot parse the RTL, so `make xstart` runs the Yosys netlist of the
+  RTL in Icarus (formal verification, section 7.1).
+- `make xstart-netlist` fails in both builds, because a glj_jump counter had
+  no reset. It is reset now and `make xstart-netlist-jump` passes, but the
+  glj_top netlists have not been run again (build flow, section 5.2).
+- `make gls` has not completed a run, because the C++ build of the
+  `acq0_fll0` model was stopped to free memory (build flow, section 5.2).
