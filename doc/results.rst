@@ -132,14 +132,89 @@ the magnitude of a segment.
 ----------
 
 A trial is one channel from START_AT to its first track records. The start
-is a known start at the true code phase, 1,000 samples ahead. Trials run as
-32 concurrent channels in random runs of 1 to 64 samples at one sample per
-clock, and 200 trials take seven runs. A channel that has delivered its
-records is stopped and leaves the stream. The draw of a trial depends only on
-the seed and the trial number, so any run of 32 trials can be repeated
-alone. A single trial run alone does not always give the records it gives
-in its run of 32 (trial 17 of ``uc2_0`` alone ends on ``S_ref`` 56,752
-instead of 56,616), and the cause of that has not been traced.
+is a known start at the true code phase, 1,000 samples after the channel's
+next sample when the start is written. Trials run as 32 concurrent channels
+in random runs of 1 to 64 samples at one sample per clock, and 200 trials
+take seven runs. A channel that has delivered its records is stopped and
+leaves the stream. The draw of a trial depends only on the seed and the trial
+number, so any run of 32 trials can be repeated alone.
+
+A single trial can be run alone with the plusargs ``+first`` and ``+count``
+of the accuracy simulator, but it is then given other samples than in its
+run, for two reasons. The channelizer keys the noise of a channel by the
+trial's noise seed and by the channel number, and a trial run alone is placed
+on channel 0. START_AT also moves, because the number of samples a channel
+has received when its start is written depends on the other channels of the
+run. The records then differ, while the design and the model agree in both
+runs. Trial 17 of ``uc2_0`` (seed 1, reset DLL gains) runs on channel 17,
+which had received no sample before its start, and starts at 1,000. Alone,
+its channel receives one sample per clock until the start, which puts
+START_AT at 1,199. Segments are made of whole chips from the first chip after
+START_AT, and every segment ends 200 samples later than in the run. The
+``S_ref`` of 56,616 quoted for this trial in section 4 belongs to the run at
+DLL gains of 4,096 and 16,384. The order of the stream is seeded from the
+clock count at which it starts, and the two extra register writes of that run
+delay it, which moves START_AT to 1,063.
+
+The records of trial 17 in its run and alone are listed below, together with
+alone runs that take the channel, START_AT or both from the run. Frequencies
+are in 2^-40 cycle per sample, and the track decision falls on segment 31 in
+every run.
+
+.. list-table:: Trial 17 of ``uc2_0`` in its run and alone
+   :header-rows: 1
+
+   * - Run
+     - Channel
+     - START_AT
+     - End of segment 31
+     - ``S_ref``
+     - Design frequency
+     - Model frequency
+   * - In ``uc2_0``
+     - 17
+     - 1,000
+     - 17,388
+     - 56,552
+     - 17,382,976
+     - 17,382,976.3
+   * - Alone
+     - 0
+     - 1,199
+     - 17,588
+     - 56,752
+     - 17,841,400
+     - 17,841,399.6
+   * - Alone, START_AT of the run
+     - 0
+     - 1,000
+     - 17,388
+     - 56,552
+     - 17,772,026
+     - 17,772,025.7
+   * - Alone, channel of the run
+     - 17
+     - 1,199
+     - 17,588
+     - 56,752
+     - 17,414,811
+     - 17,414,811.4
+   * - Alone, channel and START_AT of the run
+     - 17
+     - 1,000
+     - 17,388
+     - 56,552
+     - 17,382,976
+     - 17,382,976.3
+
+The last three runs were made from a probe build of the testbench that is not
+kept in the repository, which places a trial on a given channel and writes a
+given START_AT. Run on its own channel from its START_AT in ``uc2_0``, each
+of the 32 trials of that run gives the design and model records of the run
+bit for bit, and the model's magnitudes, angles and DLL rates of all 5,859
+segments of the run are the same as well. The same holds for trial 17 at DLL
+gains of 4,096 and 16,384. A trial's records therefore do not depend on the
+traffic of the other channels.
 
 The trial conditions of use cases 1 and 2 are listed below.
 
