@@ -252,8 +252,6 @@ the suite and are listed in `dv/known_failures.txt`.
 - Rounding the chips to the input LSB adds about 0.29 LSB RMS, which shows
   after a 30 dB step down until the AGC corrects, and the Farrow floors add a
   0.017 LSB bias. Both are calculated (measured accuracy, section 7.3).
-- An accuracy trial run alone does not always give the records of its run of
-  32 trials, for a cause not yet traced (measured accuracy, section 2.1).
 - `make uc3` acquires 97 of 100, but the specified design acquires with a
   probability of about 0.95 (`make uc3_long`, `make acq_mc`), so a run of 100
   misses its count about 37 % of the time (measured accuracy, section 6).
