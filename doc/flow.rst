@@ -660,7 +660,7 @@ inserted 7 hold buffers and global route 1, and the run was stopped in its
 first detailed route iteration (70 % done after 22 minutes) to free the
 machine.
 
-Three units with register files ended short of hold at BC before the repair
+Three units with register files ended short of hold at BC without the repair
 after detailed route, each at a register-file input whose data comes from a
 register without logic (section 6.2). The register file asks for 50 ps of hold, and the skew between its
 clock pin and the launching flop moves by several ps from the global-route
@@ -698,9 +698,10 @@ following table.
      - The repair after detailed route run by hand on a copy of the
        global-route result
      - +0.06
-
-``track`` has not been laid out again with the repair, and
-``make pnr-acq_energy`` has not been run again.
+   * - ``acq_energy``
+     - ``make pnr-acq_energy`` with the repair after detailed route and the
+       port delays of section 6.1 (82 hold buffers in its one pass)
+     - −8.92 after the route, +0.09 after one repair pass
 
 7. Common cells
 ===============

@@ -231,7 +231,7 @@ units laid out before them have not been rerun (build flow, section 6.4).
 | jump (glj_jump) | 3,729 | 9,053 | 41.2 % | 0 | +1,161 / 0 | +46 | 0 | 3.58 | ideal clock | no | `make pnr-jump` |
 | acq_peaks (glj_acq_peaks) | 491 | 1,150 | 42.7 % | 0 | +1,331 / 0 | +32 | 0 | 0.42 | ideal clock | no | `make pnr-acq_peaks` |
 | acq_decide (glj_acq_decide) | 1,691 | 4,081 | 41.4 % | 0 | +727 / 0 | +30 | 0 | 3.94 | ideal clock | no | `make pnr-acq_decide` |
-| acq_energy (glj_acq_energy) | 2,029 | 4,981 | 40.7 % | 2 | +1,206 / 0 | −6 (miss) | 0 | 12.80 | ideal clock | no | `make pnr-acq_energy` |
+| acq_energy (glj_acq_energy) | 2,024 | 4,981 | 40.6 % | 2 | +1,098 / 0 | +0.1 | 0 | 12.80 | register clock | yes, one pass | `make pnr-acq_energy` |
 | interp_dll (glj_dll) | 1,063 | 2,615 | 40.7 % | 2 | +941 / 0 | +2 | 0 | 6.67 | register clock | yes, one pass | `make pnr-interp_dll` |
 | freq_fll (glj_fll) | 1,630 | 3,866 | 42.2 % | 4 | +848 / 0 | +5 | 0 | 13.10 | ideal clock | no | `make pnr-freq_fll` |
 | acq_corr (glj_acq_corr, 32 of 256 cells) | 2,576 | 6,452 | 39.9 % | 0 | +1,026 / 0 | +49 | 0 | 4.17 | ideal clock | no | `make pnr-acq_corr` |
@@ -277,10 +277,9 @@ the suite and are listed in `dv/known_failures.txt`.
 - `make pnr` has laid out eleven of the twenty layout units, because a unit of
   about 25,000 cells takes about one and a half hours and at most two layouts
   run at once (build flow, section 6.4).
-- track (−0.55 ps, `make pnr-track`) and acq_energy (−6.3 ps, +0.06 ps in a
-  hand run of the repair) miss hold at a register-file input, because they
-  were laid out before the hold repair after detailed route (build flow,
-  sections 6.2 and 6.4).
+- track (−0.55 ps, `make pnr-track`) misses hold at a register-file input,
+  because it was laid out before the hold repair after detailed route (build
+  flow, sections 6.2 and 6.4).
 - Mutant m01 of `make mutants` is waived, because slang refuses the
   zero-length arrays of the mutated half-band, so eqy cannot read it
   (verification, section 7).
