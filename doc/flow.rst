@@ -338,13 +338,9 @@ either build. Hold is reported at the BC corner with an ideal clock, before
 the clock tree and any hold repair, and is −2 ps in both builds. The layout
 runs repair hold after the clock tree (section 6.2).
 
-Both runs predate two small RTL changes. Three sequencing counters of
-``glj_jump`` were given a reset, which adds one flop in a synthesis of the
-unit, and DLL_KP and DLL_KI were given new reset values.
-
 In both builds the worst path runs from the channel register of an APB
 access in ``glj_ctrl`` to the write mask of its configuration table
-(+254 ps in the default build, +338 ps without acquisition and FLL). The
+(+243 ps in the default build, +338 ps without acquisition and FLL). The
 paths that missed the clock in an earlier run of this design, from the APB
 write strobe and from the start event of ``glj_head`` to the acquisition
 queue, no longer exist. Commands now act from registers on their completing
@@ -401,8 +397,17 @@ route (section 6.2). The layout units are listed below.
 
 A unit below 60,000 cells is laid out alone. Four units of the default build
 are larger and are laid out as their submodules, each below 60,000 cells, or
-as a slice. Their cell counts after synthesis are listed in the following
-table.
+as a slice. Their cell counts are listed in the following table, the whole
+unit from the report of ``make synth-default`` and the parts from the cell
+statistics of the same run before the floorplan
+(``build/synth/default/reports/asap7/glj_top/base/synth_stat.txt``). The
+logic of these units outside the listed parts is not laid out alone. It is
+the own logic of ``glj_ctrl`` (9,357 cells, and 567 in its check table)
+and of ``glj_interp`` (9,757 cells, and 1,841 in its context and
+configuration tables), the own logic, replica
+lane and sample buffer of ``glj_acq`` (11,318 cells) and about 1,100 cells
+of ``glj_freq`` between its parts, and it is timed only in the synthesis and
+floorplan of ``make synth``.
 
 .. list-table:: Units laid out in parts, cells after synthesis
    :header-rows: 1
@@ -411,21 +416,22 @@ table.
      - Cells
      - Parts
    * - ``glj_acq``
-     - 197,204
-     - Bank of 256 correlator cells, about 159,300 cells, laid out as a
-       slice of 32 cells
+     - 194,265
+     - Bank of 256 correlator cells 156,364, laid out as a slice of 32
+       cells, decision 12,431, energy 10,293, replica lane 5,505, peak list
+       3,738
    * - ``glj_interp``
-     - 126,214
-     - Half-band filter 31,320, three Farrow points 77,651 together, DLL
+     - 126,039
+     - Half-band filter 31,744, three Farrow points 77,052 together, DLL
        6,305
    * - ``glj_freq``
-     - 104,673
-     - Input stage with the CORDIC 44,478, segment unit 26,203, finaliser
+     - 104,517
+     - Input stage with the CORDIC 44,478, segment unit 26,047, finaliser
        24,510, FLL 8,413
    * - ``glj_ctrl``
-     - 62,130, just above the limit
-     - Record path 29,128, register block 10,781, its own logic 9,223,
-       acquisition control 6,912, start loader 4,881
+     - 62,543, just above the limit
+     - Record path 29,109, register block 10,927, its own logic 9,357,
+       acquisition control 7,076, start loader 4,881
 
 6.1 Port budgets
 ----------------

@@ -188,12 +188,12 @@ counters. The other accuracy and the coverage figures predate that reset.
 | DLL discriminator table write, last of 32 segments ending on consecutive clocks | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Interval finalisation, 32 channels together | ≤ 76,800 clocks | 5,674 clocks | `make test-freq_noise` |
 | Coverage of the RTL, lines and branches | ≥ 90 % | 99.2 % of lines, 98.0 % of branches, every cover point of the test plan hit | `make coverage` |
-| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +254 ps worst setup slack, no negative slack | `make synth-default` |
+| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +243 ps worst setup slack, no negative slack | `make synth-default` |
 | Hold at the fast corner, default build, after floorplan, ideal clock | | −2 ps before any hold repair | `make synth-default` |
-| Cells, default build | | 604,102 cells, 73,144 flops, 105 macros | `make synth-default` |
+| Cells, default build | | 602,112 cells, 73,141 flops, 105 macros | `make synth-default` |
 | Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +338 ps worst setup slack, no negative slack | `make synth-acq0_fll0` |
 | Hold at the fast corner, ACQ_EN=0 FLL_EN=0, after floorplan, ideal clock | | −2 ps before any hold repair | `make synth-acq0_fll0` |
-| Cells, ACQ_EN=0 FLL_EN=0 | | 387,939 cells, 51,250 flops, 87 macros | `make synth-acq0_fll0` |
+| Cells, ACQ_EN=0 FLL_EN=0 | | 387,908 cells, 51,251 flops, 87 macros | `make synth-acq0_fll0` |
 
 ### Synthesis
 
@@ -204,22 +204,24 @@ left out). Conditions and worst paths are in the build flow, section 5.3.
 
 | Unit | Default: cells, flops, macros | Default: slack to / from | ACQ_EN=0 FLL_EN=0: cells, flops, macros | ACQ_EN=0 FLL_EN=0: slack to / from |
 |---|---|---|---|---|
-| glj_acq | 197,204, 19,615, 3 | 1,386 / 1,386 | – | – |
-| glj_agc | 26,800, 2,693, 6 | 1,180 / 1,180 | 26,965, 2,687, 6 | 1,199 / 1,199 |
-| glj_ctrl | 62,130, 9,033, 25 | 254 / 254 | 53,737, 7,743, 16 | 338 / 338 |
-| glj_freq | 104,673, 18,068, 37 | 957 / 1,268 | 95,711, 17,183, 33 | 957 / 1,268 |
-| glj_head | 8,873, 1,487, 1 | 1,554 / 1,389 | 8,873, 1,487, 1 | 1,554 / 1,508 |
-| glj_interp | 126,214, 13,508, 19 | 1,215 / 1,215 | 124,492, 13,421, 17 | 1,215 / 1,215 |
-| glj_jump | 27,064, 2,960, 0 | 1,980 / 1,980 | 27,442, 2,960, 0 | 1,975 / 1,975 |
-| glj_nco | 40,536, 3,608, 2 | 1,287 / 1,287 | 40,336, 3,598, 2 | 1,287 / 1,287 |
-| glj_track | 10,280, 2,170, 12 | 1,616 / 1,616 | 10,375, 2,170, 12 | 1,616 / 1,616 |
+| glj_acq | 194,265, 19,615, 3 | 1,386 / 1,346 | – | – |
+| glj_agc | 26,711, 2,693, 6 | 1,180 / 1,180 | 26,568, 2,687, 6 | 1,199 / 1,199 |
+| glj_ctrl | 62,543, 9,029, 25 | 243 / 243 | 53,626, 7,743, 16 | 338 / 338 |
+| glj_freq | 104,517, 18,068, 37 | 957 / 1,268 | 95,701, 17,183, 33 | 957 / 1,268 |
+| glj_head | 8,873, 1,487, 1 | 1,554 / 1,432 | 8,873, 1,487, 1 | 1,554 / 1,428 |
+| glj_interp | 126,039, 13,508, 19 | 1,215 / 1,215 | 124,557, 13,421, 17 | 1,215 / 1,215 |
+| glj_jump | 27,888, 2,961, 0 | 1,918 / 1,976 | 27,919, 2,961, 0 | 1,975 / 1,975 |
+| glj_nco | 40,557, 3,608, 2 | 1,287 / 1,287 | 40,336, 3,598, 2 | 1,287 / 1,287 |
+| glj_track | 10,391, 2,170, 12 | 1,616 / 1,616 | 10,320, 2,170, 12 | 1,616 / 1,616 |
 
 ### Layout
 
 `make pnr` lays out each unit of the default build alone through detailed
 route, and `make pnr-report` prints the table below. glj_acq, glj_interp,
 glj_freq and glj_ctrl exceed 60,000 cells and are laid out as submodules, the
-correlator bank as a slice of 32 of 256 cells. The last two columns give the
+correlator bank as a slice of 32 of 256 cells. The logic of these four
+units outside the submodules (about 32,000 cells in all) is not laid out
+alone (build flow, section 6). The last two columns give the
 port delays and hold repair of the build flow, sections 6.1 and 6.2, and
 units laid out before them have not been rerun (build flow, section 6.4).
 
