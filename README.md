@@ -220,7 +220,7 @@ left out). Conditions and worst paths are in the build flow, section 5.3.
 route, and `make pnr-report` prints the table below. glj_acq, glj_interp,
 glj_freq and glj_ctrl exceed 60,000 cells and are laid out as submodules, the
 correlator bank as a slice of 32 of 256 cells. The logic of these four
-units outside the submodules (about 32,000 cells in all) is not laid out
+units outside the submodules (about 34,000 cells in all) is not laid out
 alone (build flow, section 6). The last two columns give the
 port delays and hold repair of the build flow, sections 6.1 and 6.2, and
 units laid out before them have not been rerun (build flow, section 6.4).
