@@ -300,11 +300,16 @@ table.
    * - Run
      - Result
    * - ``make xstart-netlist-acq0_fll0``
-     - Fails. The control outputs are known in reset and for the first 140
-       clocks after it. From the first START_AT on, ``m_axis_rec_tvalid``,
-       ``m_axis_rec_tlast`` and ``o_irq`` are unknown.
+     - Passes on the netlist of the current RTL (compile 86 s at 4.1 GB,
+       run 139 s at 1.5 GB). On the netlist before the reset of the
+       ``glj_jump`` counters it failed. The control outputs were known in
+       reset and for the first 140 clocks after it, but from the first
+       START_AT on ``m_axis_rec_tvalid``, ``m_axis_rec_tlast`` and
+       ``o_irq`` were unknown.
    * - ``make xstart-netlist-default``
-     - Fails on the same clock with the same outputs
+     - Passes on the netlist of the current RTL (compile 99 s at 6.3 GB,
+       run 164 s at 2.3 GB). Before the reset it failed on the same clock
+       with the same outputs.
    * - ``make xstart-netlist-jump``
      - Passes on the ``glj_jump`` netlist with the reset of its row and bit
        counters, and fails on the netlist without it
@@ -320,9 +325,8 @@ its own output even on the clock that loads the code degree. The logic gives
 the same value for either output, but the simulation kept it unknown. The
 end-of-table compare then carried the unknown into ``state_r`` and on to the
 start, its event record and the interrupt. The same testbench passes on the
-RTL with the macros mapped. The row and bit counters of ``glj_jump`` are now
-reset, but ``make xstart-netlist`` has not been repeated on new netlists of
-``glj_top``.
+RTL with the macros mapped. With the row and bit counters of ``glj_jump``
+reset, both netlists of ``glj_top`` pass.
 
 5.3 Synthesis results
 ---------------------
@@ -667,7 +671,7 @@ first detailed route iteration (70 % done after 22 minutes) to free the
 machine.
 
 Three units with register files ended short of hold at BC without the repair
-after detailed route, each at a register-file input whose data comes from a
+after detailed route, and all three meet hold with it, each at a register-file input whose data comes from a
 register without logic (section 6.2). The register file asks for 50 ps of hold, and the skew between its
 clock pin and the launching flop moves by several ps from the global-route
 estimate to the extracted wires. The runs of these units are listed in the
@@ -686,6 +690,10 @@ following table.
      - Hold margin of 20 ps
      - None, stopped in the clock tree step at the resizer's buffer limit
        (2,315 hold buffers)
+   * - ``track``
+     - ``make pnr-track`` with the repair after detailed route and the port
+       delays of section 6.1 (33 hold buffers in its one pass)
+     - −3.19 after the route, +1.35 after one repair pass
    * - ``interp_dll``
      - Before the repair after detailed route, default margin
      - −1.6

@@ -194,6 +194,8 @@ counters. The other accuracy and the coverage figures predate that reset.
 | Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +338 ps worst setup slack, no negative slack | `make synth-acq0_fll0` |
 | Hold at the fast corner, ACQ_EN=0 FLL_EN=0, after floorplan, ideal clock | | −2 ps before any hold repair | `make synth-acq0_fll0` |
 | Cells, ACQ_EN=0 FLL_EN=0 | | 387,908 cells, 51,251 flops, 87 macros | `make synth-acq0_fll0` |
+| Synthesized netlist from unknown state through reset in Icarus, default build | Every control output known | Passes (compile 99 s at 6.3 GB, run 164 s at 2.3 GB) | `make xstart-netlist-default` |
+| Synthesized netlist from unknown state through reset in Icarus, ACQ_EN=0 FLL_EN=0 | Every control output known | Passes (compile 86 s at 4.1 GB, run 139 s at 1.5 GB) | `make xstart-netlist-acq0_fll0` |
 
 ### Synthesis
 
@@ -228,7 +230,7 @@ units laid out before them have not been rerun (build flow, section 6.4).
 | Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Port delays from | Hold repair after route | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | head (glj_head) | 1,430 | 3,252 | 44.0 % | 1 | +928 / 0 | +27 | 0 | 3.43 | ideal clock | no | `make pnr-head` |
-| track (glj_track with glj_pngen) | 3,022 | 6,925 | 43.6 % | 12 | +1,014 / 0 | −1 (miss) | 0 | 28.50 | ideal clock | no | `make pnr-track` |
+| track (glj_track with glj_pngen) | 2,935 | 6,925 | 42.4 % | 12 | +870 / 0 | +1.3 | 0 | 28.50 | register clock | yes, one pass | `make pnr-track` |
 | agc (glj_agc) | 4,329 | 10,268 | 42.2 % | 6 | +765 / 0 | +8 | 0 | 34.60 | ideal clock | no | `make pnr-agc` |
 | jump (glj_jump) | 3,729 | 9,053 | 41.2 % | 0 | +1,161 / 0 | +46 | 0 | 3.58 | ideal clock | no | `make pnr-jump` |
 | acq_peaks (glj_acq_peaks) | 491 | 1,150 | 42.7 % | 0 | +1,331 / 0 | +32 | 0 | 0.42 | ideal clock | no | `make pnr-acq_peaks` |
@@ -279,9 +281,6 @@ the suite and are listed in `dv/known_failures.txt`.
 - `make pnr` has laid out eleven of the twenty layout units, because a unit of
   about 25,000 cells takes about one and a half hours and at most two layouts
   run at once (build flow, section 6.4).
-- track (−0.55 ps, `make pnr-track`) misses hold at a register-file input,
-  because it was laid out before the hold repair after detailed route (build
-  flow, sections 6.2 and 6.4).
 - Mutant m01 of `make mutants` is waived, because slang refuses the
   zero-length arrays of the mutated half-band, so eqy cannot read it
   (verification, section 7).
@@ -289,8 +288,5 @@ the suite and are listed in `dv/known_failures.txt`.
   common cells (verification, section 7).
 - Icarus cannot parse the RTL, so `make xstart` runs the Yosys netlist of the
   RTL in Icarus (formal verification, section 7.1).
-- `make xstart-netlist` fails in both builds, because a glj_jump counter had
-  no reset. It is reset now and `make xstart-netlist-jump` passes, but the
-  glj_top netlists have not been run again (build flow, section 5.2).
 - `make gls` has not completed a run, because the C++ build of the
   `acq0_fll0` model was stopped to free memory (build flow, section 5.2).
