@@ -646,6 +646,50 @@ Detailed route stays the largest step, and global route, with its pin
 access, the second, so a unit of about 25,000 cells takes about one and a
 half hours on this machine.
 
+The runs with the repair of section 6.2 spend a further 18 to 34 minutes in
+it, most of it in the second detailed route. Their step times are given in
+the following table. ``acq_energy`` and ``track`` ran with 3 threads and
+``nco`` with 4, beside each other and beside synthesis and simulation jobs
+on the machine.
+
+.. list-table:: Step times of the runs with the repair after detailed route, min
+   :header-rows: 1
+
+   * - Step
+     - acq_energy (10,565 cells)
+     - track (11,330 cells)
+     - nco (39,986 cells)
+   * - Synthesis
+     - 1.7
+     - 0.7
+     - 6.2
+   * - Floorplan and placement
+     - 4.3
+     - 4.4
+     - 17.8
+   * - Clock tree
+     - 1.3
+     - 0.9
+     - 3.3
+   * - Global route
+     - 5.7
+     - 5.7
+     - 15.1
+   * - Detailed route
+     - 31.2
+     - 32.2
+     - 62.8
+   * - Repair after detailed route, second route included
+     - 21.4
+     - 18.4
+     - 33.9
+   * - Total, fill included
+     - 66.6
+     - 62.8
+     - 140.2
+
+The cell counts are those after the layout.
+
 6.4 Results
 -----------
 
@@ -658,8 +702,7 @@ parasitics extracted from the routing and power at the WC corner with the
 default switching activity of the tool. Every unit laid out meets setup with
 margin and ends without DRC violations.
 
-Eleven of the twenty layout units have been laid out. ``nco``,
-``ctrl_rec``, ``ctrl_regs``, ``ctrl_acq``, ``ctrl_load``,
+Twelve of the twenty layout units have been laid out. ``ctrl_rec``, ``ctrl_regs``, ``ctrl_acq``, ``ctrl_load``,
 ``interp_halfband``, ``freq_input``, ``freq_segment`` and ``freq_finalise``
 have no finished layout, because a unit of about 25,000 cells takes about
 one and a half hours on the shared machine (section 6.3) and at most two
