@@ -234,6 +234,7 @@ units laid out before them have not been rerun (build flow, section 6.4).
 | agc (glj_agc) | 4,329 | 10,268 | 42.2 % | 6 | +765 / 0 | +8 | 0 | 34.60 | ideal clock | no | `make pnr-agc` |
 | jump (glj_jump) | 3,729 | 9,053 | 41.2 % | 0 | +1,161 / 0 | +46 | 0 | 3.58 | ideal clock | no | `make pnr-jump` |
 | nco (glj_nco) | 5,760 | 14,197 | 40.6 % | 2 | +1,161 / 0 | +1.6 | 0 | 9.83 | register clock | yes, one pass | `make pnr-nco` |
+| ctrl_load (glj_ctrl_load) | 1,381 | 3,200 | 43.2 % | 6 | +579 / 0 | +36 | 0 | 14.40 | register clock | yes, none needed | `make pnr-ctrl_load` |
 | acq_peaks (glj_acq_peaks) | 491 | 1,150 | 42.7 % | 0 | +1,331 / 0 | +32 | 0 | 0.42 | ideal clock | no | `make pnr-acq_peaks` |
 | acq_decide (glj_acq_decide) | 1,691 | 4,081 | 41.4 % | 0 | +727 / 0 | +30 | 0 | 3.94 | ideal clock | no | `make pnr-acq_decide` |
 | acq_energy (glj_acq_energy) | 2,024 | 4,981 | 40.6 % | 2 | +1,098 / 0 | +0.1 | 0 | 12.80 | register clock | yes, one pass | `make pnr-acq_energy` |
@@ -279,7 +280,7 @@ the suite and are listed in `dv/known_failures.txt`.
 - Hold at the fast corner after floorplan is −2 ps in both builds
   (`make synth`), with an ideal clock and before any hold repair (build flow,
   section 5.3).
-- `make pnr` has laid out twelve of the twenty layout units, because a unit of
+- `make pnr` has laid out thirteen of the twenty layout units, because a unit of
   about 25,000 cells takes about one and a half hours and at most two layouts
   run at once (build flow, section 6.4).
 - Mutant m01 of `make mutants` is waived, because slang refuses the
