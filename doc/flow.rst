@@ -702,9 +702,9 @@ parasitics extracted from the routing and power at the WC corner with the
 default switching activity of the tool. Every unit laid out meets setup with
 margin and ends without DRC violations.
 
-Twelve of the twenty layout units have been laid out. ``ctrl_rec``, ``ctrl_regs``, ``ctrl_acq``, ``ctrl_load``,
-``interp_halfband``, ``freq_input``, ``freq_segment`` and ``freq_finalise``
-have no finished layout, because a unit of about 25,000 cells takes about
+Thirteen of the twenty layout units have been laid out. ``ctrl_rec``,
+``ctrl_regs``, ``ctrl_acq``, ``interp_halfband``, ``freq_input``,
+``freq_segment`` and ``freq_finalise`` have no finished layout, because a unit of about 25,000 cells takes about
 one and a half hours on the shared machine (section 6.3) and at most two
 layouts run at once. ``freq_finalise`` first ran with the port delays of the
 ideal clock and stopped in the clock tree step (section 6.1), which led to
