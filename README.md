@@ -280,9 +280,15 @@ the suite and are listed in `dv/known_failures.txt`.
 - Hold at the fast corner after floorplan is −2 ps in both builds
   (`make synth`), with an ideal clock and before any hold repair (build flow,
   section 5.3).
-- `make pnr` has laid out thirteen of the twenty layout units, because a unit of
-  about 25,000 cells takes about one and a half hours and at most two layouts
-  run at once (build flow, section 6.4).
+- `make pnr` has laid out thirteen of the twenty layout units. ctrl_rec
+  (29,109 cells), ctrl_regs (10,927), ctrl_acq (7,076), interp_halfband
+  (31,744), freq_input (44,478), freq_segment (26,047) and freq_finalise
+  (24,510) have no finished layout, because a run takes one to two and a
+  half hours on the shared machine (140 minutes for nco) and at most two
+  run at once. Eight units of the table were laid out with the port delays
+  of the ideal clock and without the repair after route, jump also before
+  the reset of its counters, and have not been run again (build flow,
+  sections 6.3 and 6.4).
 - Mutant m01 of `make mutants` is waived, because slang refuses the
   zero-length arrays of the mutated half-band, so eqy cannot read it
   (verification, section 7).
