@@ -286,8 +286,8 @@ the suite and are listed in `dv/known_failures.txt`.
   (24,510) have no finished layout, because a run takes one to two and a
   half hours on the shared machine (140 minutes for nco) and at most two
   run at once. Eight units of the table were laid out with the port delays
-  of the ideal clock and without the repair after route, jump also before
-  the reset of its counters, and have not been run again (build flow,
+  of the ideal clock, seven of them without the repair after route and jump
+  before the reset of its counters, and have not been run again (build flow,
   sections 6.3 and 6.4).
 - Mutant m01 of `make mutants` is waived, because slang refuses the
   zero-length arrays of the mutated half-band, so eqy cannot read it
