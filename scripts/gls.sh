@@ -18,7 +18,8 @@ build=${1:?usage: gls.sh BUILD}
 test=${GLS_TEST:-full_load}
 seed=${GLS_SEED:-1}
 timeout_s=${GLS_TIMEOUT:-14400}
-jobs=${GLS_JOBS:-4}
+block_jobs=${GLS_BLOCK_JOBS:-2}
+compile_jobs=${GLS_JOBS:-2}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 name=gls_${build}_$test
 
@@ -52,7 +53,9 @@ macro_libs=(fakeregfile_32x46.lib fakeregfile_128x64.lib fakeram7_2048x39.lib)
 
 work=build/gls/$build
 flat=$work/glj_top_cells.v
+split=$work/split
 mkdir -p "$work"
+
 script=""
 for lib in "${cell_libs[@]}"; do
   script+="read_liberty -ignore_miss_func $lib_dir/$lib; "
@@ -62,25 +65,112 @@ for lib in "${macro_libs[@]}"; do
 done
 script+="read_verilog $netlist; hierarchy -check -top glj_top; flatten; opt_clean;"
 script+=" write_verilog -noattr $flat"
-if ! /usr/bin/time -v -o "$work/yosys_time.txt" yosys -q -l "$work/yosys.log" -p "$script" \
-  >/dev/null 2>&1; then
-  echo "FAIL $name: Yosys could not map the netlist to the Liberty functions (log: $work/yosys.log)"
-  exit 1
+
+# ============================================================================
+# Blocks
+# ============================================================================
+
+# Verilator in one piece needs over 9 GB for the tracking-only build and keeps
+# it while the C++ is compiled. The netlist is therefore split into blocks of
+# at most GLS_BLOCK_LIMIT statements (assigns and flops). Each block is
+# verilated on its own into a library with a wrapper module of the same name,
+# and only glj_top and the units above the blocks are verilated with the
+# testbench. The libraries take the runtime options of the testbench, so
+# +verilator+rand+reset+2 reaches their flops too.
+block_limit=${GLS_BLOCK_LIMIT:-250000}
+block_flags=(--cc --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique)
+mapfile -t macro_models < <(scripts/flist.sh rtl/macros/macros.f)
+
+# Straight-line gate code gains little from -Os and compiles a third faster
+# at -O1, and the slow path only runs at start-up.
+block_make=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+
+# The machine is shared, so every heavy step first waits until
+# GLS_MEMORY_FLOOR_GB of memory is available (0 waits for nothing).
+memory_floor_kb=$((${GLS_MEMORY_FLOOR_GB:-0} * 1048576))
+wait_for_memory() {
+  while (($(awk '/^MemAvailable/ { print $2 }' /proc/meminfo) < memory_floor_kb)); do
+    sleep 30
+  done
+}
+
+build_block() {
+  local block=$1
+  local dir=$split/blocks/$block
+  rm -rf "$dir" && mkdir -p "$dir"
+  wait_for_memory
+  /usr/bin/time -f "%M kB %e s verilator" -a -o "$split/logs/$block.time" \
+    verilator "${block_flags[@]}" --lib-create "$block" --top-module "$block" --prefix "V$block" \
+    --Mdir "$dir" -y "$split/modules" "${macro_models[@]}" "$split/modules/$block.v" \
+    >"$split/logs/$block.log" 2>&1 || return 1
+  wait_for_memory
+  /usr/bin/time -f "%M kB %e s make" -a -o "$split/logs/$block.time" \
+    make -C "$dir" -f "V$block.mk" -j "$compile_jobs" "${block_make[@]}" "lib$block.a" \
+    >>"$split/logs/$block.log" 2>&1 || return 1
+  find "$dir" -type f ! -name "lib$block.a" ! -name "$block.sv" ! -name '*.d' -delete
+}
+
+stamp=$split/blocks.ok
+if [[ ! -f $stamp || $netlist -nt $stamp || scripts/gls.sh -nt $stamp || scripts/gls_split.py -nt $stamp ]]; then
+  rm -rf "$split" && mkdir -p "$split/logs"
+  start=$(date +%s)
+
+  # Cell functions
+  if [[ ! -s $flat || $netlist -nt $flat ]]; then
+    wait_for_memory
+    if ! /usr/bin/time -v -o "$work/yosys_time.txt" \
+      yosys -q -l "$work/yosys.log" -p "$script" >/dev/null 2>&1; then
+      rm -f "$flat"
+      echo "FAIL $name: Yosys could not map the netlist to the Liberty functions (log: $work/yosys.log)"
+      exit 1
+    fi
+  fi
+
+  # Split and block libraries
+  if ! scripts/gls_split.py "$flat" "$split" "$block_limit" >"$split/split.log" 2>&1; then
+    echo "FAIL $name: netlist split failed (log: $split/split.log)"
+    exit 1
+  fi
+  mapfile -t blocks < <(awk '{ print $1 }' "$split/blocks.txt")
+  for block in "${blocks[@]}"; do
+    while [[ $(jobs -rp | wc -l) -ge $block_jobs ]]; do
+      wait -n
+    done
+    { build_block "$block" || echo "$block" >>"$split/failed.txt"; } &
+  done
+  wait
+  if [[ -s $split/failed.txt ]]; then
+    echo "FAIL $name: block build failed: $(head -n 1 "$split/failed.txt") (logs: $split/logs)"
+    exit 1
+  fi
+  touch "$stamp"
+  peak_kb=$(cat "$split"/logs/*.time | awk '$1 > peak { peak = $1 } END { print peak }')
+  echo "$name: ${#blocks[@]} blocks built in $(($(date +%s) - start)) s, peak ${peak_kb} kB per step" \
+    "(logs: $split/logs)"
 fi
+
+# Verilator links the libraries from its own object directory
+mapfile -t blocks < <(awk '{ print $1 }' "$split/blocks.txt")
+block_files=()
+for block in "${blocks[@]}"; do
+  block_files+=("$split/blocks/$block/$block.sv" "$PWD/$split/blocks/$block/lib$block.a")
+done
 
 # ============================================================================
 # Build and run
 # ============================================================================
 
 verilator_flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR
-  --x-assign unique --x-initial unique --timescale 1ns/1ps -j "$jobs")
+  --x-assign unique --x-initial unique --timescale 1ns/1ps -j "$compile_jobs")
 
 dir=$work/$test
 mkdir -p "$dir"
 start=$(date +%s)
+wait_for_memory
 # shellcheck disable=SC2086
 /usr/bin/time -v -o "$dir/time.txt" scripts/run_test.sh "$name" tb_top "$seed" "$timeout_s" "$dir" \
-  -- "${verilator_flags[@]}" -f dv/gls/files.f "$flat" \
+  -- "${verilator_flags[@]}" -f dv/gls/files.f "${block_files[@]}" "$split/modules/glj_top.v" \
+  -y "$split/modules" \
   ${build_flags[$build]} -- +test="$test" >/dev/null
 elapsed=$(($(date +%s) - start))
 peak_kb=$(awk -F': ' '/Maximum resident/ { print $2 }' "$dir/time.txt")
