@@ -110,8 +110,11 @@ build_block() {
   find "$dir" -type f ! -name "lib$block.a" ! -name "$block.sv" ! -name '*.d' -delete
 }
 
+# The blocks are rebuilt when the netlist, the split or the block options change
 stamp=$split/blocks.ok
-if [[ ! -f $stamp || $netlist -nt $stamp || scripts/gls.sh -nt $stamp || scripts/gls_split.py -nt $stamp ]]; then
+block_key=$(printf '%s\n' "$block_limit" "${block_flags[@]}" "${block_make[@]}" "$(verilator --version)")
+if [[ ! -f $stamp || $netlist -nt $stamp || scripts/gls_split.py -nt $stamp ||
+  $(cat "$stamp" 2>/dev/null) != "$block_key" ]]; then
   rm -rf "$split" && mkdir -p "$split/logs"
   start=$(date +%s)
 
@@ -143,7 +146,7 @@ if [[ ! -f $stamp || $netlist -nt $stamp || scripts/gls.sh -nt $stamp || scripts
     echo "FAIL $name: block build failed: $(head -n 1 "$split/failed.txt") (logs: $split/logs)"
     exit 1
   fi
-  touch "$stamp"
+  echo "$block_key" >"$stamp"
   peak_kb=$(cat "$split"/logs/*.time | awk '$1 > peak { peak = $1 } END { print peak }')
   echo "$name: ${#blocks[@]} blocks built in $(($(date +%s) - start)) s, peak ${peak_kb} kB per step" \
     "(logs: $split/logs)"
@@ -174,7 +177,10 @@ wait_for_memory
   ${build_flags[$build]} -- +test="$test" >/dev/null
 elapsed=$(($(date +%s) - start))
 peak_kb=$(awk -F': ' '/Maximum resident/ { print $2 }' "$dir/time.txt")
-echo "$name: ${elapsed} s, peak ${peak_kb:-?} kB (build and run, log: $dir)"
+build_s=$(grep -o -m1 'Walltime [0-9.]*' "$dir/build.log" 2>/dev/null | cut -d' ' -f2)
+run_s=$(grep -o -m1 'walltime [0-9.]*' "$dir/run.log" 2>/dev/null | cut -d' ' -f2)
+echo "$name: testbench build ${build_s:-?} s, run ${run_s:-?} s, ${elapsed} s in all," \
+  "peak ${peak_kb:-?} kB (log: $dir)"
 
 result=$(cat "$dir/result" 2>/dev/null)
 echo "${result:-FAIL $name: no result}"
