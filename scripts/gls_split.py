@@ -8,9 +8,9 @@
 Reads the cell-flattened glj_top netlist that Yosys writes, gives every unit
 a plain module name, writes one file per module to OUT_DIR/modules and lists
 in OUT_DIR/blocks.txt the units that are verilated on their own. A block is
-the largest subtree below glj_top with at most LIMIT statements. The units
-above the blocks, and subtrees of less than a twentieth of LIMIT, stay with
-glj_top.
+the largest subtree below glj_top with at most LIMIT statements, or a unit
+that alone has more. The units above the blocks, and subtrees of less than a
+twentieth of LIMIT, stay with glj_top.
 """
 
 import re
@@ -78,7 +78,7 @@ def main():
 
     def cut(name):
         for child in children[name]:
-            if subtree(child) > limit:
+            if subtree(child) > limit and own[child] <= limit:
                 cut(child)
             elif subtree(child) >= floor:
                 blocks.append(child)
