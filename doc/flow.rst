@@ -256,6 +256,99 @@ hierarchy and the macros stay black boxes. The result is written to
 unknown value shows as a random one there, and the unknown-output assertion
 cannot fire.
 
+Verilator in one piece held 9.3 GB for the flattened tracking-only netlist
+and kept it while the C++ was compiled. ``scripts/gls_split.py`` therefore
+splits the flattened netlist into blocks. A block is the largest subtree of
+units below ``glj_top`` with at most ``GLS_BLOCK_LIMIT`` statements (assigns
+and flops). Subtrees of less than a twentieth of the limit stay with
+``glj_top``, because every block boundary costs a call into the block's
+library on each change of its inputs. Each block is verilated on its own
+with ``--lib-create`` into a static library and a wrapper module of the same
+name, and its C++ is compiled at ``-O1``. The testbench build then verilates
+``glj_top``, the units above the blocks and the wrappers, and links the
+libraries. The libraries share the runtime of the testbench, so
+``+verilator+rand+reset+2`` and the seed also reach their flops. The blocks
+are kept in ``build/gls/<build>/split`` and are built again only when the
+netlist, the split or the block options change.
+
+The variables of ``scripts/gls.sh`` are listed in the following table.
+
+.. list-table:: Netlist simulation variables
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Effect
+   * - ``GLS_TEST``
+     - ``full_load``
+     - Test run on the netlist
+   * - ``GLS_SEED``
+     - 1
+     - Seed of the test and of the random initial state
+   * - ``GLS_TIMEOUT``
+     - 14400
+     - Limit of the run in seconds
+   * - ``GLS_BLOCK_LIMIT``
+     - 250000
+     - Most statements in one block
+   * - ``GLS_BLOCK_JOBS``
+     - 2
+     - Blocks built at once
+   * - ``GLS_JOBS``
+     - 2
+     - C++ compile jobs of each block and of the testbench
+   * - ``GLS_MEMORY_FLOOR_GB``
+     - 0
+     - Available memory in GB that each heavy step waits for (0 waits for
+       nothing)
+
+The script prints one ``PASS`` or ``FAIL`` line and exits with 1 on a
+failure. A missing netlist, a failed Yosys step, split or block build, a
+failed testbench build, a run over ``GLS_TIMEOUT`` and a run without a
+``PASS`` line all fail.
+
+``full_load`` passes on the tracking-only netlist (``make gls-acq0_fll0``,
+seed 1). It ran 267,879 clocks and matched 64 track records, 64 event
+records and 419 gain words with the model, the same counts as
+``top_full_load_open`` on the RTL with the same seed. The steps of that run
+are given in the following table. The run was made with
+``GLS_BLOCK_JOBS=2``, ``GLS_JOBS=3`` and ``GLS_MEMORY_FLOOR_GB=10``, and the
+time spent waiting for memory is left out. Times are wall-clock times on the
+shared machine and vary between runs. The peak is the largest resident set
+of one step, except for the block build, where it is the sum over the
+processes of the script, sampled every 5 s.
+
+.. list-table:: Netlist simulation of the tracking-only build
+   :header-rows: 1
+
+   * - Step
+     - Content
+     - Time
+     - Peak memory
+   * - Cell functions
+     - Yosys, 2,071,683 statements written
+     - 3 min 20 s
+     - 4.1 GB
+   * - Split
+     - 16 blocks of 25,332 to 227,766 statements, 93,581 left with
+       ``glj_top``
+     - 15 s
+     -
+   * - Block build
+     - Verilator and C++ of the 16 blocks
+     - 11 min 40 s
+     - 1.9 GB (one block at most 1.0 GB)
+   * - Testbench build
+     - Verilator and C++ of ``tb_top``, ``glj_top`` and the wrappers
+     - 2 min 14 s
+     - 0.7 GB with the run
+   * - Run
+     - ``full_load``, 698 µs of simulated time
+     - 3 min 52 s
+     - 30 MB allocated by the model
+
+The run takes about 25 times as long as the same test on the RTL (9.2 s).
+
 ``make xstart-netlist-<build>`` (``scripts/xstart_netlist.sh``) runs the
 X-start testbench ``dv/xstart/tb_xstart.sv`` (formal document, section 7) on
 the netlist in Icarus with the platform's ``*RVT*.v`` models and
@@ -280,13 +373,6 @@ bit-serial model. The netlist of the engine without a reset on its row and
 bit counters goes unknown from the first request on, and the netlist with
 the reset passes. ``make xstart-netlist`` has not been repeated on
 ``glj_top`` netlists with the reset.
-
-The Verilator run of ``make gls-acq0_fll0`` verilated the flattened netlist
-in 13 minutes at 9.3 GB. Its C++ build of 315 files (780 MB) was stopped
-after 3 minutes to free memory for other jobs on the machine, so
-``full_load`` has no netlist result yet. Verilator keeps its 9.3 GB while
-the C++ build runs, so the run needs about 12 GB with four compile jobs. The
-Verilator run has not been made on the default build.
 
 6. Layout
 =========
