@@ -349,6 +349,34 @@ processes of the script, sampled every 5 s.
 
 The run takes about 25 times as long as the same test on the RTL (9.2 s).
 
+The default netlist (``make gls-default``, same settings) has 3,235,747
+statements. The correlator bank of ``glj_acq`` is one module of 857,508
+statements, which cannot be split and becomes a block of its own. The steps
+measured so far are given in the following table. The result of
+``full_load`` on this netlist is not yet recorded here.
+
+.. list-table:: Netlist simulation of the default build
+   :header-rows: 1
+
+   * - Step
+     - Content
+     - Time
+     - Peak memory
+   * - Cell functions
+     - Yosys, 3,235,747 statements written
+     - 4 min 30 s
+     - 6.6 GB
+   * - Split and block build
+     - 23 blocks of 19,767 to 857,508 statements, 138,527 left with
+       ``glj_top``
+     - 19 min 40 s
+     - 4.6 GB (the correlator bank alone 3.7 GB in Verilator for 5 min, then
+       5 min of C++)
+   * - Testbench build
+     - Verilator and C++ of ``tb_top``, ``glj_top`` and the wrappers
+     - 2 min 27 s
+     - 0.7 GB allocated by Verilator
+
 ``make xstart-netlist-<build>`` (``scripts/xstart_netlist.sh``) runs the
 X-start testbench ``dv/xstart/tb_xstart.sv`` (formal document, section 7) on
 the netlist in Icarus with the platform's ``*RVT*.v`` models and
