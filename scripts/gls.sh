@@ -81,8 +81,8 @@ block_limit=${GLS_BLOCK_LIMIT:-250000}
 block_flags=(--cc --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique)
 mapfile -t macro_models < <(scripts/flist.sh rtl/macros/macros.f)
 
-# Straight-line gate code gains little from -Os and compiles a third faster
-# at -O1, and the slow path only runs at start-up.
+# Straight-line gate code is compiled at -O1 to keep the C++ build short. The
+# slow path only runs at start-up.
 block_make=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 
 # The machine is shared, so every heavy step first waits until
