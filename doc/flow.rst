@@ -256,20 +256,138 @@ hierarchy and the macros stay black boxes. The result is written to
 unknown value shows as a random one there, and the unknown-output assertion
 cannot fire.
 
+Verilator in one piece held 9.3 GB for the flattened tracking-only netlist
+and kept it while the C++ was compiled. ``scripts/gls_split.py`` therefore
+splits the flattened netlist into blocks. A block is the largest subtree of
+units below ``glj_top`` with at most ``GLS_BLOCK_LIMIT`` statements (assigns
+and flops). Subtrees of less than a twentieth of the limit stay with
+``glj_top``, because every block boundary costs a call into the block's
+library on each change of its inputs. Each block is verilated on its own
+with ``--lib-create`` into a static library and a wrapper module of the same
+name, and its C++ is compiled at ``-O1``. The testbench build then verilates
+``glj_top``, the units above the blocks and the wrappers, and links the
+libraries. The libraries share the runtime of the testbench, so
+``+verilator+rand+reset+2`` and the seed also reach their flops. The blocks
+are kept in ``build/gls/<build>/split`` and are built again only when the
+netlist, the split or the block options change.
+
+The variables of ``scripts/gls.sh`` are listed in the following table.
+
+.. list-table:: Netlist simulation variables
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Effect
+   * - ``GLS_TEST``
+     - ``full_load``
+     - Test run on the netlist
+   * - ``GLS_SEED``
+     - 1
+     - Seed of the test and of the random initial state
+   * - ``GLS_TIMEOUT``
+     - 14400
+     - Limit of the run in seconds
+   * - ``GLS_BLOCK_LIMIT``
+     - 250000
+     - Most statements in one block
+   * - ``GLS_BLOCK_JOBS``
+     - 2
+     - Blocks built at once
+   * - ``GLS_JOBS``
+     - 2
+     - C++ compile jobs of each block and of the testbench
+   * - ``GLS_MEMORY_FLOOR_GB``
+     - 0
+     - Available memory in GB that each heavy step waits for (0 waits for
+       nothing)
+
+The script prints one ``PASS`` or ``FAIL`` line and exits with 1 on a
+failure. A missing netlist, a failed Yosys step, split or block build, a
+failed testbench build, a run over ``GLS_TIMEOUT`` and a run without a
+``PASS`` line all fail.
+
+``full_load`` passes on the tracking-only netlist (``make gls-acq0_fll0``,
+seed 1). It ran 267,879 clocks and matched 64 track records, 64 event
+records and 419 gain words with the model, the same counts as
+``top_full_load_open`` on the RTL with the same seed. The steps of that run
+are given in the following table. The run was made with
+``GLS_BLOCK_JOBS=2``, ``GLS_JOBS=3`` and ``GLS_MEMORY_FLOOR_GB=10``, and the
+time spent waiting for memory is left out. Times are wall-clock times on the
+shared machine and vary between runs. The peak is the largest resident set
+of one step, except for the block build, where it is the sum over the
+processes of the script, sampled every 5 s.
+
+.. list-table:: Netlist simulation of the tracking-only build
+   :header-rows: 1
+
+   * - Step
+     - Content
+     - Time
+     - Peak memory
+   * - Cell functions
+     - Yosys, 2,071,683 statements written
+     - 3 min 20 s
+     - 4.1 GB
+   * - Split
+     - 16 blocks of 25,332 to 227,766 statements, 93,581 left with
+       ``glj_top``
+     - 15 s
+     -
+   * - Block build
+     - Verilator and C++ of the 16 blocks
+     - 11 min 40 s
+     - 1.9 GB (one block at most 1.0 GB)
+   * - Testbench build
+     - Verilator and C++ of ``tb_top``, ``glj_top`` and the wrappers
+     - 2 min 14 s
+     - 0.7 GB with the run
+   * - Run
+     - ``full_load``, 698 µs of simulated time
+     - 3 min 52 s
+     - 30 MB allocated by the model
+
+The run takes about 25 times as long as the same test on the RTL (9.2 s).
+
+The default netlist (``make gls-default``, same settings) has 3,235,747
+statements. The correlator bank of ``glj_acq`` is one module of 857,508
+statements, which cannot be split and becomes a block of its own. The steps
+measured so far are given in the following table. The result of
+``full_load`` on this netlist is not yet recorded here.
+
+.. list-table:: Netlist simulation of the default build
+   :header-rows: 1
+
+   * - Step
+     - Content
+     - Time
+     - Peak memory
+   * - Cell functions
+     - Yosys, 3,235,747 statements written
+     - 4 min 30 s
+     - 6.6 GB
+   * - Split and block build
+     - 23 blocks of 19,767 to 857,508 statements, 138,527 left with
+       ``glj_top``
+     - 19 min 40 s
+     - 4.6 GB (the correlator bank alone 3.7 GB in Verilator for 5 min, then
+       5 min of C++)
+   * - Testbench build
+     - Verilator and C++ of ``tb_top``, ``glj_top`` and the wrappers
+     - 2 min 27 s
+     - 0.7 GB allocated by Verilator
+
 ``make xstart-netlist-<build>`` (``scripts/xstart_netlist.sh``) runs the
-X-start testbench ``dv/xstart/tb_xstart.sv`` (formal document, section 7) on
+X-start testbench ``dv/xstart/tb_xstart.sv`` (formal verification document,
+section 7) on
 the netlist in Icarus with the platform's ``*RVT*.v`` models and
 ``empty.v``, so every flop without a reset starts unknown. Icarus does not
 support the edge-sensitive ``ifnone`` paths of the sequential cells. It
 says so and skips them, which the script accepts because the runs take no
 delays from the cells.
 
-``make xstart-netlist`` fails in both builds (``acq0_fll0``: compile 57 s
-at 4.0 GB, run 147 s at 1.5 GB; ``default``: compile 104 s at 6.3 GB, run
-133 s at 2.3 GB). From the first START_AT on, ``m_axis_rec_tvalid``,
-``m_axis_rec_tlast`` and ``o_irq`` are unknown, as described in the known
-issues of the README. The cause was traced in ``acq0_fll0``, and the default
-build fails on the same clock with the same outputs.
+``make xstart-netlist`` passes in both builds on the netlists of the
+current RTL. Its earlier failure and its cause are described in section 5.2.
 
 ``make xstart-netlist-jump`` runs ``dv/xstart/tb_jump_xstart.sv`` in the
 same way on the ``glj_jump`` netlist of the synth step of ``make pnr-jump``
@@ -278,15 +396,7 @@ jumps of degree 2 and 25 and checks that ``o_req_ready``, ``o_busy`` and
 ``o_rsp_valid`` are known on every clock and that each response matches a
 bit-serial model. The netlist of the engine without a reset on its row and
 bit counters goes unknown from the first request on, and the netlist with
-the reset passes. ``make xstart-netlist`` has not been repeated on
-``glj_top`` netlists with the reset.
-
-The Verilator run of ``make gls-acq0_fll0`` verilated the flattened netlist
-in 13 minutes at 9.3 GB. Its C++ build of 315 files (780 MB) was stopped
-after 3 minutes to free memory for other jobs on the machine, so
-``full_load`` has no netlist result yet. Verilator keeps its 9.3 GB while
-the C++ build runs, so the run needs about 12 GB with four compile jobs. The
-Verilator run has not been made on the default build.
+the reset passes.
 
 5.2 Netlist simulation results
 ------------------------------
@@ -314,9 +424,10 @@ table.
      - Passes on the ``glj_jump`` netlist with the reset of its row and bit
        counters, and fails on the netlist without it
    * - ``make gls-acq0_fll0``
-     - No result, because the C++ build of the model was stopped
+     - ``full_load`` passes (section 5.1)
    * - ``make gls-default``
-     - Not run
+     - Blocks and testbench built (section 5.1). The run of ``full_load``
+       has not finished, so there is no result yet.
 
 The failure of ``make xstart-netlist`` was traced in the ``acq0_fll0``
 netlist. The row counter ``row_pos_r`` of ``glj_jump`` had no reset, and
