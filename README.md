@@ -15,8 +15,9 @@ up to 150 segments of 256 chips, and its level, and it closes an AGC loop in
 input stream at up to one sample per clock at 384 MHz. The block is written in
 SystemVerilog for the ASAP7 flow, and both shipped builds meet the 384 MHz
 clock at the slow corner after synthesis and floorplan (`make synth`). No
-release version is named yet, because not every unit has been laid out and
-the synthesized netlist has not yet passed its simulations (Known issues).
+release version is named yet, because seven layout units have no finished
+layout and the top-level test has not yet completed on the default build's
+netlist (Known issues).
 
 ## Block diagram
 
@@ -194,6 +195,7 @@ counters. The other accuracy and the coverage figures predate that reset.
 | Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +338 ps worst setup slack, no negative slack | `make synth-acq0_fll0` |
 | Hold at the fast corner, ACQ_EN=0 FLL_EN=0, after floorplan, ideal clock | | −2 ps before any hold repair | `make synth-acq0_fll0` |
 | Cells, ACQ_EN=0 FLL_EN=0 | | 387,908 cells, 51,251 flops, 87 macros | `make synth-acq0_fll0` |
+| Top-level test `full_load` on the synthesized netlist in Verilator, ACQ_EN=0 FLL_EN=0 | Passes against the model | Passes, 267,879 clocks, 64 track records, 64 event records and 419 gain words against the model (run 3 min 52 s after a build of about 17 min) | `make gls-acq0_fll0` |
 | Synthesized netlist from unknown state through reset in Icarus, default build | Every control output known | Passes (compile 99 s at 6.3 GB, run 164 s at 2.3 GB) | `make xstart-netlist-default` |
 | Synthesized netlist from unknown state through reset in Icarus, ACQ_EN=0 FLL_EN=0 | Every control output known | Passes (compile 86 s at 4.1 GB, run 139 s at 1.5 GB) | `make xstart-netlist-acq0_fll0` |
 
@@ -296,5 +298,10 @@ the suite and are listed in `dv/known_failures.txt`.
   common cells (verification, section 7).
 - Icarus cannot parse the RTL, so `make xstart` runs the Yosys netlist of the
   RTL in Icarus (formal verification, section 7.1).
-- `make gls` has not completed a run, because the C++ build of the
-  `acq0_fll0` model was stopped to free memory (build flow, section 5.2).
+- `make gls-default` has built the split netlist of the default build, but
+  its run of `full_load` has not finished yet, so it has no result (build
+  flow, sections 5.1 and 5.2).
+- Verilator has two states, so in `make gls` an unknown value shows as a
+  random one and the check for unknown outputs cannot fire. Unknown
+  outputs after reset are checked on the same netlists by
+  `make xstart-netlist` in Icarus (build flow, section 5.1).
