@@ -351,9 +351,12 @@ The run takes about 25 times as long as the same test on the RTL (9.2 s).
 
 The default netlist (``make gls-default``, same settings) has 3,235,747
 statements. The correlator bank of ``glj_acq`` is one module of 857,508
-statements, which cannot be split and becomes a block of its own. The steps
-measured so far are given in the following table. The result of
-``full_load`` on this netlist is not yet recorded here.
+statements, which cannot be split and becomes a block of its own.
+``full_load`` passes on this netlist (seed 1). It ran 317,561 clocks with
+one acquisition and matched 76 track records, 66 event records and 481 gain
+words with the model. The steps are given in the following table. The run
+was made again from the built blocks and testbench after the first run was
+stopped, and its testbench build time is that of the first build.
 
 .. list-table:: Netlist simulation of the default build
    :header-rows: 1
@@ -376,6 +379,10 @@ measured so far are given in the following table. The result of
      - Verilator and C++ of ``tb_top``, ``glj_top`` and the wrappers
      - 2 min 27 s
      - 0.7 GB allocated by Verilator
+   * - Run
+     - ``full_load``, acquisition included
+     - 16 min 47 s
+     - 48 MB
 
 ``make xstart-netlist-<build>`` (``scripts/xstart_netlist.sh``) runs the
 X-start testbench ``dv/xstart/tb_xstart.sv`` (formal verification document,
@@ -426,8 +433,7 @@ table.
    * - ``make gls-acq0_fll0``
      - ``full_load`` passes (section 5.1)
    * - ``make gls-default``
-     - Blocks and testbench built (section 5.1). The run of ``full_load``
-       has not finished, so there is no result yet.
+     - ``full_load`` passes (section 5.1)
 
 The failure of ``make xstart-netlist`` was traced in the ``acq0_fll0``
 netlist. The row counter ``row_pos_r`` of ``glj_jump`` had no reset, and
@@ -813,8 +819,8 @@ parasitics extracted from the routing and power at the WC corner with the
 default switching activity of the tool. Every unit laid out meets setup with
 margin and ends without DRC violations.
 
-Thirteen of the twenty layout units have been laid out. ``ctrl_rec``,
-``ctrl_regs``, ``ctrl_acq``, ``interp_halfband``, ``freq_input``,
+Fourteen of the twenty layout units have been laid out. ``ctrl_rec``,
+``ctrl_regs``, ``interp_halfband``, ``freq_input``,
 ``freq_segment`` and ``freq_finalise`` have no finished layout, because a unit of about 25,000 cells takes about
 one and a half hours on the shared machine (section 6.3) and at most two
 layouts run at once. ``freq_finalise`` first ran with the port delays of the

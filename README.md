@@ -15,9 +15,8 @@ up to 150 segments of 256 chips, and its level, and it closes an AGC loop in
 input stream at up to one sample per clock at 384 MHz. The block is written in
 SystemVerilog for the ASAP7 flow, and both shipped builds meet the 384 MHz
 clock at the slow corner after synthesis and floorplan (`make synth`). No
-release version is named yet, because seven layout units have no finished
-layout and the top-level test has not yet completed on the default build's
-netlist (Known issues).
+release version is named yet, because six layout units have no finished
+layout (Known issues).
 
 ## Block diagram
 
@@ -196,6 +195,7 @@ counters. The other accuracy and the coverage figures predate that reset.
 | Hold at the fast corner, ACQ_EN=0 FLL_EN=0, after floorplan, ideal clock | | −2 ps before any hold repair | `make synth-acq0_fll0` |
 | Cells, ACQ_EN=0 FLL_EN=0 | | 387,908 cells, 51,251 flops, 87 macros | `make synth-acq0_fll0` |
 | Top-level test `full_load` on the synthesized netlist in Verilator, ACQ_EN=0 FLL_EN=0 | Passes against the model | Passes, 267,879 clocks, 64 track records, 64 event records and 419 gain words against the model (run 3 min 52 s after a build of about 17 min) | `make gls-acq0_fll0` |
+| Top-level test `full_load` on the synthesized netlist in Verilator, default build | Passes against the model | Passes, 317,561 clocks, one acquisition, 76 track records, 66 event records and 481 gain words against the model (run 16 min 47 s after a build of about 27 min) | `make gls-default` |
 | Synthesized netlist from unknown state through reset in Icarus, default build | Every control output known | Passes (compile 99 s at 6.3 GB, run 164 s at 2.3 GB) | `make xstart-netlist-default` |
 | Synthesized netlist from unknown state through reset in Icarus, ACQ_EN=0 FLL_EN=0 | Every control output known | Passes (compile 86 s at 4.1 GB, run 139 s at 1.5 GB) | `make xstart-netlist-acq0_fll0` |
 
@@ -237,6 +237,7 @@ units laid out before them have not been rerun (build flow, section 6.4).
 | jump (glj_jump) | 3,729 | 9,053 | 41.2 % | 0 | +1,161 / 0 | +46 | 0 | 3.58 | ideal clock | no | `make pnr-jump` |
 | nco (glj_nco) | 5,760 | 14,197 | 40.6 % | 2 | +1,161 / 0 | +1.6 | 0 | 9.83 | register clock | yes, one pass | `make pnr-nco` |
 | ctrl_load (glj_ctrl_load) | 1,381 | 3,200 | 43.2 % | 6 | +579 / 0 | +36 | 0 | 14.40 | register clock | yes, none needed | `make pnr-ctrl_load` |
+| ctrl_acq (glj_ctrl_acq) | 1,501 | 3,570 | 42.1 % | 5 | +223 / 0 | +20 | 0 | 12.30 | register clock | yes, none needed | `make pnr-ctrl_acq` |
 | acq_peaks (glj_acq_peaks) | 491 | 1,150 | 42.7 % | 0 | +1,331 / 0 | +32 | 0 | 0.42 | ideal clock | no | `make pnr-acq_peaks` |
 | acq_decide (glj_acq_decide) | 1,691 | 4,081 | 41.4 % | 0 | +727 / 0 | +30 | 0 | 3.94 | ideal clock | no | `make pnr-acq_decide` |
 | acq_energy (glj_acq_energy) | 2,024 | 4,981 | 40.6 % | 2 | +1,098 / 0 | +0.1 | 0 | 12.80 | register clock | yes, one pass | `make pnr-acq_energy` |
@@ -282,8 +283,8 @@ the suite and are listed in `dv/known_failures.txt`.
 - Hold at the fast corner after floorplan is −2 ps in both builds
   (`make synth`), with an ideal clock and before any hold repair (build flow,
   section 5.3).
-- `make pnr` has laid out thirteen of the twenty layout units. ctrl_rec
-  (29,109 cells), ctrl_regs (10,927), ctrl_acq (7,076), interp_halfband
+- `make pnr` has laid out fourteen of the twenty layout units. ctrl_rec
+  (29,109 cells), ctrl_regs (10,927), interp_halfband
   (31,744), freq_input (44,478), freq_segment (26,047) and freq_finalise
   (24,510) have no finished layout, because a run takes one to two and a
   half hours on the shared machine (140 minutes for nco) and at most two
@@ -298,9 +299,6 @@ the suite and are listed in `dv/known_failures.txt`.
   common cells (verification, section 7).
 - Icarus cannot parse the RTL, so `make xstart` runs the Yosys netlist of the
   RTL in Icarus (formal verification, section 7.1).
-- `make gls-default` has built the split netlist of the default build, but
-  its run of `full_load` has not finished yet, so it has no result (build
-  flow, sections 5.1 and 5.2).
 - Verilator has two states, so in `make gls` an unknown value shows as a
   random one and the check for unknown outputs cannot fire. Unknown
   outputs after reset are checked on the same netlists by
