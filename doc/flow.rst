@@ -355,8 +355,7 @@ statements, which cannot be split and becomes a block of its own.
 ``full_load`` passes on this netlist (seed 1). It ran 317,561 clocks with
 one acquisition and matched 76 track records, 66 event records and 481 gain
 words with the model. The steps are given in the following table. The run
-was made again from the built blocks and testbench after the first run was
-stopped, and its testbench build time is that of the first build.
+was made again from the built blocks after a first run was stopped.
 
 .. list-table:: Netlist simulation of the default build
    :header-rows: 1
