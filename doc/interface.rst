@@ -26,6 +26,16 @@ are low. The first clock edge with ``i_rst_n`` high may carry a sample, an
 APB access and an output transfer. After reset every channel is idle, every
 sample index is zero and every register holds its reset value.
 
+The block can be reset alone, without the sample source, the channelizer or
+the record consumer. A record whose first words have left ``m_axis_rec`` when
+``i_rst_n`` falls is cut without TLAST, and the next word presented is the
+first word of a new record. An APB access whose setup clock fell in reset,
+with PSEL, PENABLE, PWRITE, PADDR and PWDATA held through and after the reset,
+is answered on its first access clock after reset with PREADY high, PSLVERR
+high and, for a read, PRDATA zero. It has no effect. This holds for reads and
+writes to every address. An access set up on the first clock after reset is
+an ordinary access.
+
 Per-channel configuration and loop state is held in register-file RAMs
 whose content is unknown after reset. Only the per-channel state in the
 following table is reset. A RAM row is used only after a start or a write
@@ -164,8 +174,8 @@ The ports are listed in the following table.
      - 1
      - Level interrupt, OR of enabled pending causes
 
-Both output streams follow AXI4-Stream: a word that is presented is held
-unchanged until it is accepted.
+Both output streams follow AXI4-Stream. A word that is presented is held
+unchanged until it is accepted or the block is reset.
 
 3. Sample stream and sample index
 =================================
