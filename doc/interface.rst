@@ -291,10 +291,15 @@ decided modulo 2^32 on every sample of the channel while the start is armed:
 the sample with index n refuses the start when (S - n) mod 2^32 >= 2^31,
 starts the channel when n = S, and otherwise leaves it armed. An arm that is
 written on the clock on which a sample of the channel is at the head applies
-from the next sample of that channel on. The arm is in place at most
-jump latency plus 6 clocks after the command (under 70 clocks) when no other
-start is queued, and each start queued ahead of it adds one jump, so S must
-lie far enough ahead of the current index to cover the queue.
+from the next sample of that channel on.
+
+With no other start queued and no acquisition search running, the first
+sample of the channel transferred on s_axis_sample jump latency plus 6 clocks
+(under 70 clocks) or more after the clock on which the command completes sees
+the arm. While a search runs, one replica jump can be in flight ahead of it,
+and the bound is two jump latencies plus 6 clocks (under 134 clocks). Each
+start queued ahead adds one jump, so S must lie far enough ahead of the
+current index to cover the queue.
 
 5.4 STOP
 --------
@@ -319,10 +324,14 @@ falls to zero enters lost: it stops, raises the lock-lost event and the
 interrupt. A channel in pull-in also enters lost, without a track decision,
 on the lock report of the segment whose number (counted from 0) equals
 PULLIN_LIMIT. When that report also brings the lock count to LOCK_TRACK, the
-channel enters track. LOCK_CFG must be written while no channel is in
-pull-in or track, because the report at which a new value takes effect is
-not specified. With AUTO_REACQUIRE set, a channel that enters lost goes on
-to acquire (section 11.5).
+channel enters track. With LOCK_TRACK = 0 the report of segment 0 is a
+track decision. LOCK_CFG must be written while no channel is in pull-in or
+track, because the report at which a new value takes effect is not
+specified. DLL_KP, DLL_KI, the four FLL gains, DISC_GAIN, LOCK_THRESHOLD and
+FREQ_LOCK_THRESHOLD must be written only while no channel runs (every channel
+idle or lost), because a running channel reads them at segments and
+intervals whose timing is not specified. With AUTO_REACQUIRE set, a channel
+that enters lost goes on to acquire (section 11.5).
 
 5.6 START_ACQ
 -------------
@@ -333,12 +342,12 @@ acquisition window (section 9.3). The channel enters acquire at once and
 starts, whatever the sample index, with local code phase 0. The start is
 loaded like the arm of a START_AT without its jump: with no other start
 queued, the first sample of the channel transferred on s_axis_sample 15 or
-more clocks after the APB access phase starts the channel, and its index is
-S_A. Earlier samples advance the channel's index only. Each START_ACQ queued
-ahead adds 14 clocks, a START_AT ahead adds its jump load (section 5.3), and
-a pending handoff goes first. The channel is then searched, and a detection
-hands it off to pull-in at a sample index and code phase derived from the
-search (section 11).
+more clocks after the clock on which the access completes (PREADY high)
+starts the channel, and its index is S_A. Earlier samples advance the
+channel's index only. Each START_ACQ queued ahead adds 14 clocks, a START_AT
+ahead adds its jump load (section 5.3), and a pending handoff goes first. The
+channel is then searched, and a detection hands it off to pull-in at a sample
+index and code phase derived from the search (section 11).
 
 6. Sample processing
 ====================
@@ -646,29 +655,44 @@ regression residual err_k = F_k (section 7.5) in NCO units and the same
 update with FLL_KP_TRACK and FLL_KI_TRACK takes effect from interval k + 2.
 In fixed point the updates are R = sat(R + floor(KI · err / 2^24)) and
 C = sat(C + floor(KP · err / 2^16) + R), where sat limits to a signed 32-bit
-value, and the track error is F rounded half up to NCO units and limited to
-±(2^23 - 1). With FLL_EN = 0 the correction stays zero. At sample level, the sample that evaluates the last chip of unit k + 1
-still advances the NCO with the old correction, and the new correction
-advances it from the channel's next sample.
+value, and the track error is F_N (section 7.5) limited to ±(2^23 - 1).
+With FLL_EN = 0 the correction stays zero. At sample level, the sample that
+evaluates the last chip of unit k + 1 still advances the NCO with the old
+correction, and the new correction advances it from the channel's next
+sample.
 
 7.5 Interval measurement
 ------------------------
 
-A track interval has N = INTERVAL_N segments (1 to 150), j = 0..N-1. With
-the unwrapped phases phi_j (turns), the regression slope is
+A track interval has N segments, j = 0..N-1, where N is the INTERVAL_N of
+the run (1 to 150, section 9.2). With the unwrapped phases phi_j (turns), the
+regression slope is
 
    s = 12 (sum_j j phi_j - (N-1)/2 sum_j phi_j) / (N (N^2 - 1))   turns per segment
 
 (s = 0 for N = 1), and the residual frequency in NCO units is
-F = s · 2^32 / 512. The record's frequency is f_base + C + F, where C is the
+F = s · 2^32 / 512. The block keeps F · 2^8 as an integer F_rec in units of
+2^-40 cycle per sample. It is formed from the exact slope numerator with
+12 / (N (N^2 - 1)) held to 32 significant bits, one truncation and a rounding
+half up. With e = 2^-32 \|F · 2^8\| it lies within::
+
+   -1 - e < F_rec - F · 2^8 <= 1/2 + e
+
+F_rec is zero for N = 1. Rounded to NCO units, F_N = floor((F_rec + 2^7) /
+2^8) is the track FLL error (section 7.4) and decides the FLL lock flag
+(section 7.6). The record's frequency is f_base + C + F, where C is the
 correction in force over the interval, formed as
-((CH_NCO_FREQ + C) mod 2^32) · 2^8 + F · 2^8 modulo 2^40 with F kept to
-2^-40. The record's mean prompt magnitude is the mean of \|P_j\| rounded down.
-Times t_j are taken as differences modulo the index wrap.
+((CH_NCO_FREQ + C) mod 2^32) · 2^8 + F_rec modulo 2^40. The record's mean
+prompt magnitude is the mean of \|P_j\| rounded down. Times t_j are taken as
+differences modulo the index wrap.
 
 The coherent timing residual is::
 
    rho = DISC_GAIN · 2^-12 · sum_j Re{(L_j - E_j) conj(P_j)} / sum_j |P_j|^2   chips.
+
+The quotient is zero when sum_j \|P_j\|^2 is zero and is limited to
+±(4 - 2^-22), so \|rho\| stays below 4 DISC_GAIN 2^-12 chips (4.28 chips at
+the reset gain).
 
 The record's code phase refers to the interval's middle. With m = floor(N/2),
 t_j the middle-chip time of segment j, c_m the code index of the middle chip
@@ -685,12 +709,16 @@ within the interval is not reported at its end value.
 
 A segment is good when \|P_j\| >= LOCK_THRESHOLD. The lock count starts at
 zero, increases by one on a good segment up to LOCK_MAX and decreases by one
-on any other segment down to zero. The FLL lock flag is set when the
-magnitude of the last FLL error (the segment error in pull-in, the interval
-residual F in track) is below FREQ_LOCK_THRESHOLD. The record carries the
-flag of its own interval. In the per-segment lock report of a channel in
-track the flag follows the last finalised interval, whose timing is not
-fixed, so only the record's flag is specified.
+on any other segment down to zero. With LOCK_MAX = 0 the count stays zero,
+so the report after a track decision takes the channel to lost. The FLL lock
+flag is set when the magnitude of the last FLL error (the segment error err_j
+in pull-in, F_N of the interval in track, section 7.5) is below
+FREQ_LOCK_THRESHOLD. F_N is not limited for the flag. Near the threshold the
+flag of an interval can therefore differ from \|F\| < FREQ_LOCK_THRESHOLD
+only when \|F\| lies within 1/2 + 2^-7 NCO unit of it (for thresholds below
+2^24). The record carries the flag of its own interval. In the per-segment
+lock report of a channel in track the flag follows the last finalised
+interval, whose timing is not fixed, so only the record's flag is specified.
 
 8. AGC and gain words
 =====================
