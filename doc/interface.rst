@@ -748,8 +748,10 @@ following updates, the first that applies:
    g = g + floor(AGC_KP · e · 2^-8) + floor(J)
 
 J is left unchanged by attack and step blocks. After every update g is
-saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]. g starts at zero when the AGC is
-enabled. The channelizer applies 10^(g/(64 · 20)) to the amplitude.
+saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]. With AGC_GAIN_MIN above
+AGC_GAIN_MAX, a g above AGC_GAIN_MAX is set to AGC_GAIN_MAX and every other g
+to AGC_GAIN_MIN. g starts at zero when the AGC is enabled. The channelizer
+applies 10^(g/(64 · 20)) to the amplitude.
 
 An attack or step block realigns the blocks of its channel to the apply
 index A formed for its word (section 8.2, before any late re-stamp), so the
@@ -787,25 +789,39 @@ With these gains, blocks of 128 and 256 samples bring the level to within
 block plus 256 samples after the previous one.
 
 The level is rounded half up to an integer 1/64 dB, and a block sum of zero
-is taken as one. The step test and the attack use the rounded level. J is
-kept to 2^-16 of the gain unit, so its fraction carries from block to block, and is
-saturated to 18 integer bits (-2^17 to 2^17 - 2^-16).
+is taken as one. For a non-zero sum the level lies within 0.514 of
+640 log10(P_B), of which 0.5 is the rounding and the rest the table, its
+interpolation and the scale. The step test and the attack use the rounded
+level. J is kept to 2^-16 of the gain unit, so its fraction carries from
+block to block, and is saturated to 18 integer bits (-2^17 to 2^17 - 2^-16).
 AGC_BLOCK_LOG2 outside 7 to 10 is clamped to that range. The enable is seen
-through the channel's samples: the first enabled sample clears g, J, the
-counters and a pending realignment, and starts the first block.
+through the channel's samples. A write of AGC_ENABLE is seen by the channel's
+samples transferred from the clock on which the write completes. The first
+enabled sample clears g, J, the counters and a pending realignment, and
+starts the first block. AGC_SETPOINT, AGC_CFG, AGC_GAINS, AGC_SAT and
+AGC_LIMITS must be written only while no channel has its AGC enabled,
+because a running AGC reads them at block stages whose timing is not
+specified.
 
 8.2 Gain words
 --------------
 
 At the end of a block whose last sample has index n, the word (g, A) is
-formed with A = (n + 256) mod 2^16. One word per channel is kept. A newer word
-replaces a pending word that has not been presented, and the replacement is
-counted. Presented words are held until accepted. When a pending word is
-presented and its index has already arrived (the channel's next sample index
-minus A, modulo 2^16, is below 2^15), A is re-stamped to the channel's next
-sample index plus 256 and the word is counted as late. The test is made when
-the word is chosen for presentation. Channels are served round robin. A word
+formed with A = (n + 256) mod 2^16. It is pending 16 clocks after the block's
+last sample is transferred on s_axis_sample. One word per channel is kept. A
+newer word replaces a pending word that has not been presented, and the
+replacement is counted. Presented words are held until accepted. A word
 pending from an earlier run of the AGC is still sent after a restart.
+
+Words are presented round robin. After the word of channel c has been
+presented, the next word presented is that of the first channel after c, in
+increasing channel number modulo NUM_CHANNELS, that has a word pending when
+the choice is made. The choice is made when the output register is free or
+its word is being accepted. A channel therefore never has two words
+presented while another channel's word is pending. At the choice, a word
+whose index has already arrived (the channel's next sample index minus A,
+modulo 2^16, is below 2^15) is re-stamped to the channel's next sample index
+plus 256 and counted as late.
 
 The channelizer accepts a word with index A when the channel's next sample
 index is n. Let D = (A - n) mod 2^16. If D <= 256 the gain applies from the
@@ -819,7 +835,8 @@ taken effect. The gain already applied stays in force until the next word.
 9.1 Map
 -------
 
-All registers are 32 bits wide at word addresses. Global registers occupy
+All registers are 32 bits wide at word addresses. Bits outside the fields
+are not stored and read as zero. Global registers occupy
 0x000 to 0x0FC, and channel ch's bank starts at 0x800 + 0x40 · ch. The
 global registers are listed below.
 
@@ -930,7 +947,8 @@ global registers are listed below.
      - AGC_SETPOINT
      - RW
      - 4818
-     - [15:0] 1/64 dB of P_B (4818 is an rms of 4096 per component)
+     - [15:0] 1/64 dB of P_B, two's complement (4818 is an rms of 4096 per
+       component)
    * - 0x058
      - AGC_CFG
      - RW
@@ -940,17 +958,19 @@ global registers are listed below.
      - AGC_GAINS
      - RW
      - 0x00000060
-     - AGC_KP [15:0], AGC_KI [31:16] (settings per block length in section 8.1)
+     - AGC_KP [15:0], AGC_KI [31:16], unsigned (settings per block length in
+       section 8.1)
    * - 0x060
      - AGC_SAT
      - RW
      - 0x00C00010
-     - AGC_SAT_LIMIT [15:0], AGC_ATTACK_STEP [31:16] (1/64 dB)
+     - AGC_SAT_LIMIT [15:0] unsigned, AGC_ATTACK_STEP [31:16] two's
+       complement (1/64 dB)
    * - 0x064
      - AGC_LIMITS
      - RW
      - 0x7FFF8000
-     - AGC_GAIN_MIN [15:0], AGC_GAIN_MAX [31:16]
+     - AGC_GAIN_MIN [15:0], AGC_GAIN_MAX [31:16], two's complement
    * - 0x070
      - ACQ_CFG
      - RW
@@ -1047,7 +1067,9 @@ The channel bank is listed below.
      - CH_AGC_GAIN
      - RO
      - 0
-     - Current gain [15:0]
+     - g of the channel's last block [15:0], two's complement. The first
+       enabled sample of a run sets it to zero, and it is kept while the AGC
+       is disabled
    * - 0x38
      - CH_AGC_COUNTS
      - RO
@@ -1088,7 +1110,7 @@ PREADY is high.
        mapped channel
      - 1
    * - Write of 1 (START_AT) or 2 (START_ACQ) to CH_COMMAND of a mapped
-       channel, accepted or refused
+       channel, accepted or refused, whatever PSTRB
      - 1
    * - Every other access, unmapped and unaligned ones included
      - 0
@@ -1105,12 +1127,20 @@ configuration the start loads. An automatic re-acquisition (section 11.5)
 checks and loads the configuration written before it is decided, and it is
 decided only on clocks without a write access in progress.
 
-Status registers show the block's state at the read. CH_SAMPLE_INDEX does not
-yet count the samples in the input pipeline, at most 3 clocks' worth. A state
+INTERVAL_N is taken per run in the same way. A START_AT or START_ACQ takes
+the value written before the command and an automatic re-acquisition the
+value written before it is decided. The run keeps that value through its
+retries and its handoff. A write of INTERVAL_N of any value, 0 included, is
+stored, never affects a running channel and reaches only runs started after
+it.
+
+Status registers return the block's state on the setup clock of the read.
+CH_SAMPLE_INDEX does not yet count the samples in the input pipeline, at most
+3 clocks' worth. A state
 change decided from a segment shows in CH_STATUS once the segment's result
 has reached glj_ctrl, within 1,024 of the channel's samples. LOCK_COUNT shows
 the last lock report of the current or last run and is zero after a start
-until the first report.
+until the first report. A channel in acquire makes no lock reports.
 
 9.3 Valid configuration
 -----------------------
@@ -1413,6 +1443,7 @@ of the stopped run are dropped.
    * - Two channels' records ready on one clock
      - Order is free across channels; each channel's records stay in order
    * - Gain words of several channels pending
-     - Served round robin, one word per channel pending
+     - Presented round robin from the channel after the last one presented,
+       one word per channel pending (section 8.2)
    * - A gain word and a newer word of the same channel
      - The newer one replaces the pending word if that has not been presented
