@@ -1228,22 +1228,37 @@ whole, REC_DROPPED counts it and the record-dropped cause is raised.
    * - [111:108]
      - Event: started 1, start refused 2, track 3, lock lost 4, stopped 5
    * - [95:64]
-     - Sample index of the event: the start index, the last sample of the
-       deciding segment, or CH_SAMPLE_INDEX on the clock of a STOP
+     - Sample index of the event: the start index, the sample n_c
+       (section 6.2) that evaluates the last chip of the deciding segment, or
+       CH_SAMPLE_INDEX on the clock of a STOP
    * - [63:48]
      - Segment number of the deciding segment
 
 Reserved bits are zero. Event records carry the generation of the run they
 report on: a lock-lost or stopped event carries the generation of the run
 that ended, not the new one. The segment field is zero for started, refused
-and stopped events. The interval that ends on the segment that takes the
+and stopped events. Only the interval that ends on the segment that takes the
 channel to lost produces no track record, because its result arrives after
 the lock decision and carries the old generation.
 
-The code phase has a resolution of 2^-16 chip, and rho is computed to at
-least 2^-10 chip. The started event of an acquisition carries the index S_A
-of the channel's first sample in acquire, and the started event of a handoff
-carries the handoff index S (section 11).
+The saturation bit of a track record is set when, in a segment of the
+interval, a chip value V (section 6.1), a derotated component (section 6.3)
+or a component of a correlation sum (section 6.4) was saturated. With 16-bit
+samples none of these is reached. The limit of the residual quotient
+(section 7.5) and the limit of F_N (section 7.4) do not set the bit.
+
+The code phase has a resolution of 2^-16 chip, and rho is computed to within
+2^-10 chip of its formula. The record's phi_rec lies within 2^-10 + 2^-16
+chip of the formula of section 7.5, with the middle-chip times t_j kept to
+2^-16 sample (section 6.2). Beyond rho's 2^-10 chip the bound covers three
+roundings. t_bar is truncated to 2^-24 sample, (t_bar - S_ref)/2 in the
+offset 256 ((N-1)/2 - m) - (t_bar - S_ref)/2 is truncated to 2^-24 chip, and
+the sum of that offset and -rho is rounded half up to 2^-16 chip before c_m
+is added.
+
+The started event of an acquisition carries the index S_A of the channel's
+first sample in acquire, and the started event of a handoff carries the
+handoff index S (section 11).
 
 Every result of an acquisition attempt produces an acquisition record of
 three words. Its fields are listed in the following tables.
@@ -1348,7 +1363,10 @@ log2(sigma) = AGC_SETPOINT / (1280 log10 2) - 1/2,
 which is the largest k from 1 to 15 with
 AGC_SETPOINT >= ceil(385.318 (k + 1.5)), or 0 if there is none. The reset
 setpoint 4818 gives s = 11. The shift, ACQ_THRESHOLD and ACQ_TIMEOUT are
-taken when the channel's search command is issued.
+taken when the channel's search command is formed. That is when the search
+of the channel ahead of it in the queue begins, or at once when the channel
+reaches the head of the queue with no command waiting. The moment lies
+between the channel's entry to the queue and the start of its capture.
 
 The capture is aborted when ACQ_TIMEOUT consecutive clocks pass without a
 sample of the channel. A value of zero disables the limit.
@@ -1360,19 +1378,38 @@ A window of W chips (1 to min(4,096, P)) from offset W0 = CH_START_CHIP is
 searched in batches of 256 half-chip hypotheses with 256-chip coherent and
 16-fold noncoherent integration. W0 counts chips of the local code, which
 has phase 0 at S_A. Hypothesis j (0 to 2W - 1) is the half-chip
-H = (2 W0 + h0 + j) mod 2P, and it multiplies sample m of the capture
-(0 to 8,191) by chip floor((H + m) / 2) mod P of the code.
+H_j = (2 W0 + h0 + j) mod 2P, and batch b holds hypotheses 256 b to
+256 b + 255. In dwell k (0 to 15) the correlator of hypothesis j multiplies
+capture sample m, for m = 512 k to 512 k + 511, by the conjugate of chip
+floor((H_j + m) / 2) mod P of the code and sums the products to Z_{j,k}. The
+cell energy X_j of hypothesis j and the straddle energy Y_j of hypotheses j
+and j + 1 are::
 
-Because the replica holds each chip for two samples, the cell of hypothesis
-H matches best a pilot whose code phase at S0 is H/2 - 1/4 chip. Its
-position is therefore 2H - 1 quarter-chips, and the straddle cell of
-hypotheses H - 1 and H is at 2H - 2, both modulo 4P. Each cell energy and each straddle energy
-(the sum of two neighbouring correlators) enters one peak list, one noise
-floor and one threshold. Because neighbouring correlators share about 0.69
-of their noise, a straddle cell has about 3.4 times the noise power of an
-ordinary cell, so straddle energies are multiplied by 19/64 before they are
-summed. Peak distance is taken modulo 2P. Peak positions are absolute code
-phases at S0 in quarter-chips modulo 4P.
+   X_j = sum_k |Z_{j,k}|^2
+   Y_j = sum_k floor(19 |Z_{j,k} + Z_{j+1,k}|^2 / 64)
+
+Y_j is formed only when j + 1 is in the window and in the same batch, so the
+window has 4W - ceil(2W / 256) cells. Because neighbouring correlators share
+about 0.69 of their noise, a straddle has about 3.4 times the noise power of
+an ordinary cell, which the weight 19/64 offsets. Every cell of the window is
+added to noise_sum, which saturates at 2^44 - 1, and counted in cells.
+
+Because the replica holds each chip for two samples, cell X_j matches best a
+pilot whose code phase at S0 is H_j/2 - 1/4 chip. Its position is therefore
+2 H_j - 1 quarter-chips and that of Y_j is 2 H_j, both modulo 4P. Peak
+positions are absolute code phases at S0 in quarter-chips modulo 4P. Two
+positions are near when their distance modulo 4P is below 4 quarter-chips.
+
+For each j in increasing order, the larger of X_j and Y_j (X_j on a tie or
+without Y_j) is offered to the peak list by the rules below.
+
+1. The list holds up to four peaks sorted by energy, largest first. An entry
+   is placed behind every entry of equal or larger energy.
+2. A cell near one or more listed peaks is compared with the highest-ranked
+   of them. It replaces that peak if its energy is larger and is dropped
+   otherwise.
+3. A cell near no listed peak enters the list while fewer than four peaks are
+   held, and otherwise replaces the fourth peak if its energy is larger.
 
 The channel is detected when the largest energy E_0 is non-zero and
 

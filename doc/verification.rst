@@ -196,12 +196,13 @@ section 5.6 of the specification and takes S_A from the design's started
 event, which the tests check against the 15-clock load time. It captures the
 same derotated samples as the design from S0 on, which it takes from the
 acquisition record, and computes every cell and straddle energy, the noise
-sum, the decision, the peak list and the handoff in double precision. The
-specification leaves three of the points below open. The margin at the
-quantiser step is kept, although the derotated samples of design and model
-are equal.
+sum, the decision, the peak list and the handoff in double precision. It
+compares the points below with tolerances, because it does not yet follow the
+straddle rounding and the peak-list rules of section 11.3 of the
+specification. The margin at the quantiser step is kept, although the
+derotated samples of design and model are equal.
 
-.. list-table:: Open points of the acquisition comparison
+.. list-table:: Tolerances of the acquisition comparison
    :header-rows: 1
 
    * - Point

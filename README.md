@@ -267,10 +267,6 @@ the suite and are listed in `dv/known_failures.txt`.
 - `make test-interp_bias_narrow` fails with an early-late bias of 0.004 chip
   at half-spacing 4/64. The default 8/64 stays within 0.0013 chip (glj_interp
   design, section 8).
-- The model compares the order of the acquisition peak list and the
-  rounding of the straddle weight with tolerances, because the specification
-  leaves them open, and keeps a margin at the quantiser step of a derotated
-  sample (verification, section 2.2).
 - The record path is proven with source queues of one record (`make formal`),
   because the solver does not decide queues of two since the order queue was
   added (formal verification, section 6).
