@@ -114,6 +114,13 @@ frequency and the code phase of every interval and applies the track FLL
 update. The AGC model forms the block power, the exact level and the loop of
 section 8 of the specification.
 
+Each START_AT and START_ACQ loads the loop configuration written before the
+command (``INTERVAL_N``, the loop gains, ``DISC_GAIN``, the thresholds and
+``LOCK_CFG``), and the run keeps it through its retries and its handoff. An
+automatic re-acquisition checks and loads the configuration as written when
+the loss is decided. A later write of a global register, 0 included, is
+stored and reaches only the runs started after it.
+
 The gain word queue of section 8.2 of the specification is modelled clock by
 clock with no latency. Each block end makes the channel's pending word, a
 newer word replaces a pending one and is counted, one word is presented at a

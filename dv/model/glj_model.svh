@@ -149,11 +149,13 @@ class glj_model;
     return window >= 1 && window <= WINDOW_MAX && window <= period;
   endfunction
 
-  // A loss re-acquires with AUTO_REACQUIRE and a valid configuration and window
+  // A loss re-acquires with AUTO_REACQUIRE and a valid configuration and
+  // window, and the new run loads the configuration as it stands then
   function void update_reacquire(int ch);
     chan[ch].reacquire = acq_en && globals[REG_ACQ_CFG][ACQ_AUTO_BIT] && config_valid(ch) &&
         window_valid(ch);
     chan[ch].acq_window = bank[ch][CH_ACQ_WINDOW/4];
+    chan[ch].reacquire_loop = loop_cfg();
   endfunction
 
   // ==========================================================================
@@ -224,11 +226,12 @@ class glj_model;
       if (!global_rw(addr, mask)) return 1;
       if (addr == REG_AGC_ENABLE) agc_enable_write(data & mask);
       globals[addr] = data & mask;
-      if (addr == REG_ACQ_CFG) begin
-        for (int channel = 0; channel < num_channels; channel++) begin
-          if (chan[channel].state != ST_IDLE && chan[channel].state != ST_LOST) begin
-            update_reacquire(channel);
-          end
+
+      // A running channel keeps its own loop configuration. Only a later
+      // re-acquisition checks and loads the new value.
+      for (int channel = 0; channel < num_channels; channel++) begin
+        if (chan[channel].state != ST_IDLE && chan[channel].state != ST_LOST) begin
+          update_reacquire(channel);
         end
       end
       return 0;

@@ -58,10 +58,12 @@ class glj_model_channel;
   int ring_q[];
   int unsigned ring_start;
 
-  // Window and retry settings of the run, and whether a loss re-acquires
+  // Window and retry settings of the run, whether a loss re-acquires and
+  // the loop configuration that the re-acquisition loads
   int unsigned acq_window;
   int unsigned acq_offset;
   bit reacquire;
+  loop_cfg_t reacquire_loop;
 
   // S_A is taken from the design's started event, which names the sample
   bit acq_origin_known;
@@ -278,6 +280,7 @@ class glj_model_channel;
       ring_start = next_index;
     end
     cfg.start_chip = acq_offset;
+    if (!by_command) loop = reacquire_loop;
     gen = (gen + 1) % 16;
     state = ST_ACQUIRE;
     lock_count = 0;

@@ -341,8 +341,8 @@ class glj_top_scoreboard;
   endfunction
 
   // A stopped run may lose the records it had not written yet
-  function int unsigned stop_window();
-    return (model.loop_cfg().interval_n + 2) * SEGMENT_CHIPS * 2;
+  function int unsigned stop_window(int ch);
+    return (model.chan[ch].loop.interval_n + 2) * SEGMENT_CHIPS * 2;
   endfunction
 
   function void record(logic [127:0] words[$], int unsigned index_now);
@@ -408,7 +408,7 @@ class glj_top_scoreboard;
       stop_made = model.chan[ch].records[stop_pos].made_at;
       for (int k = 0; k < stop_pos; k++) begin
         exp = model.chan[ch].records.pop_front();
-        if (exp.made_at + stop_window() < stop_made) begin
+        if (exp.made_at + stop_window(ch) < stop_made) begin
           fail($sformatf("ch %0d: missing %s before the stop", ch, exp.describe()));
         end
         stale_dropped++;
