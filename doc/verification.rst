@@ -60,7 +60,9 @@ The testbench is built from the following parts.
      - Record and gain word comparison with the tolerances of section 3
    * - Top-level tests
      - ``dv/top/tb_top.sv``, ``glj_top_tests.svh``, ``glj_top_ctrl_tests.svh``,
-       ``glj_top_acq_tests.svh``, ``glj_top_pullin_tests.svh``
+       ``glj_top_acq_tests.svh``, ``glj_top_pullin_tests.svh``,
+       ``glj_top_cmd_tests.svh``, ``glj_top_load_tests.svh``,
+       ``glj_top_freq_tests.svh``
      - Test cases selected by ``+test=NAME``
    * - Accuracy runs
      - ``dv/accuracy/tb_accuracy.sv``, ``glj_accuracy_tests.svh``,
@@ -270,6 +272,9 @@ arithmetic.
 The coherent residual absorbs a difference of the DLL timing to first
 order, so the code phase tolerance is the 1/1024 chip resolution of the
 coherent residual plus the same again for the remaining timing difference.
+With the DLL gains at zero the chip timing of design and model is the same,
+so ``top_rho_precision`` also holds every code phase within 2^-10 + 2^-16
+chip of the model's, the resolution of rho plus the rounding of the field.
 
 A decision taken within the magnitude tolerance of ``LOCK_THRESHOLD``, an
 unwrap residual within 1e-4 turn of half a turn and a pull-in frequency error
@@ -278,9 +283,10 @@ may decide them the other way.
 
 The interval that ends on the segment that takes the channel to lost writes
 no record. No test makes a track record from an all-zero input, because the
-angle of a zero correlation is not defined, and no test uses ``INTERVAL_N`` =
-1, because the record frequency then carries the difference of the FLL
-correction that the regression residual absorbs for N > 1.
+angle of a zero correlation is not defined, and no test of a build with
+FLL_EN = 1 uses ``INTERVAL_N`` = 1, because the record frequency then carries
+the difference of the FLL correction that the regression residual absorbs
+for N > 1.
 
 After a STOP the records of the stopped run that the design had not yet
 written are dropped, as the specification allows, if the model made them
@@ -653,6 +659,50 @@ The tests below run in ``make test`` on seed 1. Every test uses
        event at S_A, if that got out) and nothing more over a capture and a
        search, the other two must acquire in start order, a fresh START_ACQ
        must acquire normally, and a tracking channel runs on throughout.
+   * - ``top_interval_n_live``
+     - default
+     - ``INTERVAL_N`` = 3, ``LOCK_MAX`` = 3, ``LOCK_TRACK`` = 1 and
+       ``PULLIN_LIMIT`` = 40. Channel 2 with a code of period 127 and a pilot
+       of 2,500 LSB per component, started at index 100 and sent one sample
+       per clock. ``INTERVAL_N`` is written 5 after 5,120 clocks, in the
+       channel's third track interval, and the input runs 6,144 clocks more.
+       At least six track records must arrive, every one with N = 3, and a
+       channel started after the write must give a record with N = 5.
+   * - ``top_interval_n_zero``
+     - default
+     - As ``top_interval_n_live`` with ``INTERVAL_N`` written 0. The records
+       of the running channel are unchanged, and a START_AT on an idle
+       channel and one on the tracking channel after its STOP are refused
+       with PSLVERR.
+   * - ``top_fin_burst``
+     - default
+     - ``INTERVAL_N`` = 2, ``LOCK_TRACK`` = 1, pull-in FLL gains zero,
+       ``FLL_KP_TRACK`` = 4,096 and ``FLL_KI_TRACK`` = 0. 32 channels with
+       codes of period 511, all started at index 200 at one code phase so
+       that their segments end together, in round robin. Once every channel
+       has ended interval 1, channel 13 alone is sent one sample per clock
+       for 2,560 clocks, then round robin resumes. Channel 13 (carrier 2 kHz,
+       Ec/N0 30 dB) must give the records of intervals 0 to 3, and the
+       frequency of interval 3 must lie closer to the carrier than half the
+       correction step of interval 1, which holds only when that correction
+       is in force from the first chip of interval 3.
+   * - ``top_fin_burst_lost_open``
+     - ACQ_EN = 0, FLL_EN = 0
+     - The channels of ``top_fin_burst`` with ``INTERVAL_N`` = 1,
+       ``LOCK_MAX`` = 1 and ``LOCK_TRACK`` = 1. Once every channel has ended
+       interval 2, channel 17 alone is sent one sample per clock, and its
+       pilot is removed 12 samples into segment 6. Channel 17 must give its
+       track event, the track records of intervals 0 to 3 and the lock-lost
+       event of segment 6, in that order and nothing after it.
+   * - ``top_rho_precision``
+     - default
+     - ``INTERVAL_N`` = 4, ``LOCK_TRACK`` = 1, ``LOCK_THRESHOLD`` = 1 and
+       both DLL gains zero. Eight channels with codes of period 1023, pilots
+       of 40 to 180 LSB in RRC-filtered noise of 4 to 18 LSB per component,
+       started 0.2 to 0.8 chip off the true code phase with alternating
+       sign, in round robin to three track records each. Most channels sit
+       at a prompt magnitude near 8 with rho of 1 to 2 chips. Every code
+       phase must lie within 2^-10 + 2^-16 chip of the model's phi_rec.
 
 ``top_cmd_report_race`` bounds the switch of start events and track
 decisions against their ``CH_STATUS`` change from below only. A STOP one

@@ -165,6 +165,10 @@ class glj_top_scoreboard;
   real worst_mag;
   real worst_gain;
 
+  // Closer code phase bound of a test of the coherent residual, zero when
+  // only the record tolerance applies
+  real tight_phase;
+
   // Set while records are tried against several expectations
   bit probing;
 
@@ -199,6 +203,7 @@ class glj_top_scoreboard;
     arms_resolved = 0;
     word_matched = 0;
     word_late = 0;
+    tight_phase = 0.0;
     foreach (track_per_ch[ch]) track_per_ch[ch] = 0;
     foreach (acq_per_ch[ch]) acq_per_ch[ch] = 0;
     acq_matched = 0;
@@ -292,6 +297,7 @@ class glj_top_scoreboard;
     distance  = circular_distance(phase_got, phase_exp, real'(exp.period));
     if (!probing && distance > worst_phase) worst_phase = distance;
     if (distance > PHASE_TOLERANCE) diff = {diff, " code phase"};
+    if (tight_phase > 0.0 && distance > tight_phase) diff = {diff, " code phase (tight)"};
     return diff;
   endfunction
 

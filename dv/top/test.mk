@@ -89,3 +89,21 @@ top_$(1)_open_TIMEOUT := 3600
 endef
 
 $(foreach test,$(CMD_OPEN_TESTS),$(eval $(call cmd_open_test,$(test))))
+
+# Interval length, finalisation deadline and coherent residual, default build
+FREQ_TESTS := interval_n_live interval_n_zero fin_burst rho_precision
+
+define freq_test
+$(call top_test,$(1))
+top_$(1)_SEED := 1
+endef
+
+$(foreach test,$(FREQ_TESTS),$(eval $(call freq_test,$(test))))
+
+# Interval records ahead of a loss after a burst, without acquisition and FLL
+TESTS += top_fin_burst_lost_open
+top_fin_burst_lost_open_TOP := tb_top
+top_fin_burst_lost_open_FILES := $(TOP_TB_FILES)
+top_fin_burst_lost_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
+top_fin_burst_lost_open_ARGS := +test=fin_burst_lost
+top_fin_burst_lost_open_SEED := 1
