@@ -23,13 +23,24 @@ class glj_model;
   glj_model_channel chan[MAX_CHANNELS];
   glj_model_gain gain_stream;
 
+  // Clocks since the model was made, reset included
+  longint unsigned clock_count;
+
   function new(int channels = MAX_CHANNELS, bit acq_enable = 1, bit fll_enable = 1);
     num_channels = channels;
     acq_en = acq_enable;
     fll_en = fll_enable;
     for (int ch = 0; ch < MAX_CHANNELS; ch++) chan[ch] = new(ch, fll_enable);
     gain_stream = new(channels);
+    clock_count = 0;
+    glj_model_channel::clock_now = 0;
     reset();
+  endfunction
+
+  // One clock edge, before the transfers of that edge
+  function void tick();
+    clock_count++;
+    glj_model_channel::clock_now = clock_count;
   endfunction
 
   function void reset();
@@ -104,6 +115,7 @@ class glj_model;
     cfg.auto_reacquire = globals[REG_ACQ_CFG][ACQ_AUTO_BIT];
     cfg.threshold = globals[REG_ACQ_THRESHOLD] & MASK_HALF;
     cfg.setpoint = globals[REG_AGC_SETPOINT] & MASK_HALF;
+    cfg.timeout = globals[REG_ACQ_TIMEOUT] & MASK_HALF;
     return cfg;
   endfunction
 
@@ -304,6 +316,19 @@ class glj_model;
       CH_AGC_GAIN, CH_AGC_COUNTS: exp.mask = 0;
       default: exp.data = bank[ch][offset/4];
     endcase
+    return exp;
+  endfunction
+
+  // Response to an access whose setup the block did not see, because it
+  // fell in a reset that the master did not take part in. The access has no
+  // effect.
+  function apb_expect_t apb_unseen();
+    apb_expect_t exp;
+    exp.data = 0;
+    exp.mask = '1;
+    exp.error = 1;
+    exp.error_care = 1;
+    exp.alternatives = 0;
     return exp;
   endfunction
 

@@ -54,9 +54,14 @@ class glj_model_channel;
   // Bound of the start latency, as for the arm of START_AT
   localparam int ORIGIN_LAG = 70;
   localparam int GAIN_MARGIN = 16;
+  localparam int unsigned HALF_RANGE = 32'h8000_0000;
   int ring_i[];
   int ring_q[];
+  int unsigned ring_clock[];
   int unsigned ring_start;
+
+  // Clock of the model, for the transfer clocks of the ring
+  static longint unsigned clock_now;
 
   // Window and retry settings of the run, and whether a loss re-acquires
   int unsigned acq_window;
@@ -69,7 +74,7 @@ class glj_model_channel;
   int unsigned acq_origin;
   int unsigned acq_command_index;
   int unsigned acq_attempt;
-  bit abort_allowed;
+  longint unsigned attempt_clock;
   int unsigned last_capture;
   bit last_capture_valid;
   int unsigned acq_records;
@@ -171,6 +176,7 @@ class glj_model_channel;
     acq_records = 0;
     ring_i.delete();
     ring_q.delete();
+    ring_clock.delete();
     gain_taken.delete();
     agc.disable_loop();
     records.delete();
@@ -275,6 +281,7 @@ class glj_model_channel;
     if (ring_i.size() == 0) begin
       ring_i = new[RING_SIZE];
       ring_q = new[RING_SIZE];
+      ring_clock = new[RING_SIZE];
       ring_start = next_index;
     end
     cfg.start_chip = acq_offset;
@@ -288,6 +295,7 @@ class glj_model_channel;
     acq_origin_check = by_command;
     acq_command_index = next_index;
     acq_attempt = 0;
+    attempt_clock = clock_now;
     last_capture_valid = 0;
     run_close_calls = close_calls;
     rec = new_event(EV_STARTED, next_index, 0);
@@ -334,37 +342,99 @@ class glj_model_channel;
     care = seen || !border;
   endfunction
 
-  // Expected record of the attempt whose capture the design started at S0
+  // Clock on which a kept sample was transferred
+  function int unsigned sample_clock(int unsigned index);
+    return ring_clock[index[RING_BITS-1:0]];
+  endfunction
+
+  // Whether ACQ_TIMEOUT clocks passed without a transfer of the channel at
+  // some point from a clock until now
+  function bit silent_since(longint unsigned from, int unsigned timeout);
+    int unsigned index;
+    int unsigned later;
+    later = 32'(clock_now);
+    index = next_index;
+    while (sample_kept(index - 1) && sample_clock(index - 1) - 32'(from) < HALF_RANGE) begin
+      if (later - sample_clock(index - 1) > timeout) return 1;
+      later = sample_clock(index - 1);
+      index--;
+    end
+    return later - 32'(from) > timeout;
+  endfunction
+
+  // Expected record of the attempt whose capture the design started at S0.
+  // The clock on which a capture begins depends on the other channels, so
+  // S0 is taken from the record. From S0 on the timeout follows the
+  // transfer clocks of the capture's samples: the capture is aborted after
+  // the first sample that is followed by more than ACQ_TIMEOUT clocks
+  // without one.
   function glj_exp_record acq_expect(acq_seen_t seen, acq_cfg_t acq_cfg, output string problem);
     glj_exp_record rec;
     glj_model_acq  search;
     int unsigned   capture;
     int unsigned   at;
+    int unsigned   timeout;
+    int unsigned   cut;
     problem = "";
     capture = seen.capture_index;
+    timeout = acq_cfg.timeout;
     rec = new_event(EV_STARTED, capture, 0);
     rec.kind = KIND_ACQ;
     rec.attempt = acq_attempt;
     rec.capture_index = capture;
     rec.half_chip = (capture - acq_origin) % (2 * cfg.period);
-    rec.acq_aborted = abort_allowed && seen.aborted;
+    rec.acq_aborted = 0;
     rec.acq_detected = 0;
     gain_during(capture, rec.gain_change, rec.gain_change_care);
     rec.search = null;
+    if (!acq_origin_known) begin
+      problem = "acquisition record before its started event";
+      return rec;
+    end
 
-    if (!acq_origin_known) problem = "acquisition record before its started event";
-    else if (capture - acq_origin >= 32'h8000_0000) problem = "capture before the start index";
+    // Aborted before the first sample, which leaves S0 and h0 zero
+    if (seen.aborted && capture == 0 && capture - acq_origin >= HALF_RANGE) begin
+      rec.half_chip = 0;
+      rec.acq_aborted = 1;
+      rec.gain_change_care = 0;
+      if (timeout == 0 || !silent_since(attempt_clock, timeout)) begin
+        problem = $sformatf(
+            "capture aborted before its first sample, but the channel never went %0d clocks without one",
+            timeout);
+      end
+      return rec;
+    end
+
+    if (capture - acq_origin >= HALF_RANGE) problem = "capture before the start index";
     else if (last_capture_valid && capture - last_capture < CAPTURE_SAMPLES) begin
       problem = $sformatf("capture at %0d overlaps the previous one at %0d", capture, last_capture);
     end
-    if (problem != "" || rec.acq_aborted) return rec;
+    if (problem != "") return rec;
 
-    for (int m = 0; m < CAPTURE_SAMPLES; m++) begin
-      if (!sample_kept(capture + 32'(m))) begin
-        problem = $sformatf("capture sample %0d not held by the model", capture + 32'(m));
-        return rec;
+    // Timeout over the capture
+    if (!sample_kept(capture)) begin
+      problem = $sformatf("capture sample %0d not held by the model", capture);
+      return rec;
+    end
+    cut = CAPTURE_SAMPLES;
+    for (int m = 1; m < CAPTURE_SAMPLES && cut == CAPTURE_SAMPLES; m++) begin
+      at = capture + 32'(m);
+      if (!sample_kept(at)) begin
+        if (timeout != 0 && 32'(clock_now) - sample_clock(at - 1) > timeout) cut = m;
+        else begin
+          problem = $sformatf("record after %0d samples of the capture, last one %0d clocks ago",
+                              m, 32'(clock_now) - sample_clock(at - 1));
+          return rec;
+        end
+      end else if (timeout != 0 && sample_clock(at) - sample_clock(at - 1) > timeout) begin
+        cut = m;
       end
     end
+    if (cut < CAPTURE_SAMPLES) begin
+      rec.acq_aborted = 1;
+      return rec;
+    end
+
     search = new();
     search.period = cfg.period;
     search.window = acq_window;
@@ -389,6 +459,7 @@ class glj_model_channel;
   // Outcome of the attempt as the design reported it
   function void acq_outcome(acq_seen_t seen, acq_cfg_t acq_cfg);
     acq_records++;
+    attempt_clock = clock_now;
     last_capture = seen.capture_index;
     last_capture_valid = !seen.aborted;
     if (seen.detected && !seen.aborted) begin
@@ -473,6 +544,7 @@ class glj_model_channel;
     if (ring_i.size() != 0) begin
       ring_i[index[RING_BITS-1:0]] = i;
       ring_q[index[RING_BITS-1:0]] = q;
+      ring_clock[index[RING_BITS-1:0]] = 32'(clock_now);
     end
 
     if (state == ST_STARTING && armed) begin

@@ -24,6 +24,9 @@ class glj_model_gain;
   int unsigned replaced_count[MAX_CHANNELS];
   gain_slot_t accepted[MAX_CHANNELS][$];
 
+  // Every word in the order of presentation, all channels
+  gain_slot_t shown[$];
+
   function new(int channels);
     num_channels = channels;
     reset();
@@ -32,6 +35,7 @@ class glj_model_gain;
   function void reset();
     presented   = 0;
     last_served = num_channels - 1;
+    shown.delete();
     for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
       pending[ch] = 0;
       late_count[ch] = 0;
@@ -72,7 +76,8 @@ class glj_model_gain;
     end
     if (presented) return;
 
-    // Round robin from the channel after the last one served
+    // Round robin from the channel after the last one presented, among the
+    // words pending now
     for (int step = 1; step <= num_channels; step++) begin
       ch = (last_served + step) % num_channels;
       if (pending[ch]) break;
@@ -90,5 +95,6 @@ class glj_model_gain;
     pending[ch] = 0;
     presented   = 1;
     last_served = ch;
+    shown.push_back(presented_word);
   endfunction
 endclass

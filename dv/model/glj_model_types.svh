@@ -419,6 +419,7 @@ typedef struct {
   bit auto_reacquire;
   int unsigned threshold;
   int unsigned setpoint;
+  int unsigned timeout;
 } acq_cfg_t;
 
 // Acquisition record fields as the design wrote them

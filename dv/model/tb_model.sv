@@ -188,9 +188,14 @@ module tb_model;
     int i_value;
     int q_value;
     for (int k = 0; k < samples; k++) begin
+      m.tick();
       src.sample(longint'(m.chan[ch].next_index), i_value, q_value);
       m.sample(ch, i_value, q_value);
     end
+  endfunction
+
+  function automatic void idle(glj_model m, int clocks);
+    repeat (clocks) m.tick();
   endfunction
 
   function automatic glj_exp_record pop_kind(glj_model m, int ch, rec_kind_e kind);
@@ -741,6 +746,116 @@ module tb_model;
     end
   endtask
 
+  // Timeout of a capture on the channel's transfer clocks, and S0 and h0
+  // of aborted records
+  task automatic test_acq_timeout();
+    localparam int CH = 3;
+    localparam int unsigned PERIOD = 255;
+    localparam int unsigned START = 40;
+    localparam int unsigned LATENCY = 5;
+    localparam int unsigned TIMEOUT = 13;
+    glj_model m;
+    pilot_source src;
+    glj_exp_record rec;
+    acq_seen_t seen;
+    string problem;
+    m = new(32, 1, 1);
+    write(m, REG_INTERVAL_N, 4);
+    write(m, REG_ACQ_CFG, 2);
+    write(m, REG_ACQ_TIMEOUT, TIMEOUT);
+    src = new_source(PERIOD);
+    src.amplitude = 3000.0;
+    program_code(m, CH, PERIOD);
+    write(m, bank_addr(CH, CH_ACQ_WINDOW), 4);
+    run(m, CH, src, START);
+    write(m, bank_addr(CH, CH_COMMAND), CMD_START_ACQ);
+    check(m.chan[CH].set_origin(START) == "", "timeout: start index");
+
+    // A sample on every clock is never aborted, whatever the timeout
+    run(m, CH, src, CAPTURE_SAMPLES + 20);
+    seen.capture_index = START + LATENCY;
+    seen.half_chip = LATENCY;
+    seen.aborted = 1;
+    seen.detected = 0;
+    seen.position[0] = 0;
+    rec = m.acq_record(CH, int'(m.chan[CH].gen), seen, problem);
+    check(rec != null && !rec.acq_aborted && rec.search != null,
+          {"timeout: every clock ", problem});
+    seen.capture_index = 0;
+    seen.half_chip = 0;
+    rec = m.acq_record(CH, int'(m.chan[CH].gen), seen, problem);
+    check(problem != "", "timeout: aborted before a sample with a sample on every clock");
+    m.chan[CH].records.delete();
+    seen.aborted = 0;
+    m.acq_outcome(CH, seen);
+
+    // Gaps of exactly the timeout, then one clock more after sample 100
+    for (int k = 0; k < 100; k++) begin
+      run(m, CH, src, 1);
+      idle(m, TIMEOUT - 1);
+    end
+    idle(m, 1);
+    run(m, CH, src, CAPTURE_SAMPLES);
+    seen.capture_index = m.chan[CH].next_index - CAPTURE_SAMPLES - 100;
+    seen.half_chip = (seen.capture_index - START) % (2 * PERIOD);
+    seen.aborted = 1;
+    rec = m.acq_record(CH, int'(m.chan[CH].gen), seen, problem);
+    check(rec != null && problem == "" && rec.acq_aborted && rec.half_chip == seen.half_chip
+          && rec.capture_index == seen.capture_index, {"timeout: gap in the capture ", problem});
+    m.chan[CH].records.delete();
+    m.acq_outcome(CH, seen);
+
+    // Silence from the start of the attempt
+    idle(m, TIMEOUT + 2);
+    seen.capture_index = 0;
+    seen.half_chip = 0;
+    rec = m.acq_record(CH, int'(m.chan[CH].gen), seen, problem);
+    check(rec != null && problem == "" && rec.acq_aborted && rec.half_chip == 0,
+          {"timeout: no sample ", problem});
+  endtask
+
+  // One AGC block of a channel at the setpoint level, gain stream held
+  function automatic void gain_block(glj_model m, int ch);
+    repeat (128) begin
+      m.tick();
+      m.sample(ch, 4096, 4096);
+      m.gain_clock(1'b0);
+    end
+  endfunction
+
+  function automatic void gain_release(glj_model m);
+    repeat (4) begin
+      m.tick();
+      m.gain_clock(1'b1);
+    end
+  endfunction
+
+  // Gain words of several channels pending, presented round robin from the
+  // last channel presented
+  task automatic test_gain_order();
+    glj_model m;
+    int expected[6] = '{9, 10, 11, 9, 10, 9};
+    m = new(32, 1, 1);
+    write(m, REG_AGC_CFG, 7);
+    write(m, REG_AGC_ENABLE, 32'h0000_0E00);
+    gain_block(m, 9);
+    gain_block(m, 11);
+    gain_block(m, 10);
+    gain_release(m);
+    gain_block(m, 9);
+    gain_block(m, 10);
+    gain_block(m, 9);
+    gain_release(m);
+    check(m.gain_stream.shown.size() == 6, $sformatf(
+          "gain order: %0d words", m.gain_stream.shown.size()));
+    foreach (m.gain_stream.shown[k]) begin
+      if (k < 6) begin
+        check(m.gain_stream.shown[k].ch == expected[k], $sformatf(
+              "gain order: word %0d from ch %0d", k, m.gain_stream.shown[k].ch));
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Registers
   // ==========================================================================
@@ -793,6 +908,8 @@ module tb_model;
     test_events();
     test_agc();
     test_acq();
+    test_acq_timeout();
+    test_gain_order();
     if (failures == 0) $display("PASS %s", name);
     else $display("FAIL %s: %0d of %0d checks, first: %s", name, failures, checks, first_failure);
     $finish;

@@ -398,7 +398,6 @@ class glj_top_acq_tests extends glj_top_ctrl_tests;
     env.write(REG_ACQ_TIMEOUT, SEARCH_TIMEOUT);
     search_channel(a, 9, 0, 100, 64);
     search_channel(b, 9, 0, 200, 64);
-    model.chan[a].abort_allowed = 1;
     env.order(ORDER_ROUND_ROBIN, both);
     env.wait_cycles(500);
     search_start(a, 130.2);
