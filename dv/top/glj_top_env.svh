@@ -15,6 +15,12 @@ class glj_apb_req;
   int unsigned rdata;
   longint unsigned done_cycle;
   int unsigned done_index;
+
+  // The master is not reset: it holds the access through a reset, which
+  // the agent starts on the access clock when reset_on_access is non-zero
+  bit hold_reset;
+  int unsigned reset_on_access;
+  bit held;
 endclass
 
 class glj_logged_record;
@@ -92,6 +98,7 @@ class glj_top_env;
   // Reset
   glj_apb_req release_access;
   bit in_reset;
+  longint unsigned release_cycle;
   int unsigned reset_left;
   bit reset_release;
   int unsigned resets;
@@ -148,6 +155,7 @@ class glj_top_env;
     release_access = null;
     apb_phase = 0;
     in_reset = 1;
+    release_cycle = 0;
     reset_left = 0;
     reset_release = 0;
     resets = 0;
@@ -209,6 +217,7 @@ class glj_top_env;
   task cycle();
     bit rst_seen;
     cycles++;
+    model.tick();
     rst_seen = sample_vif.source_cb.i_rst_n;
 
     // Reset seen by the block
@@ -218,11 +227,16 @@ class glj_top_env;
       model.reset();
       sb.flush();
       gain_on_stream = 0;
-      apb_phase = 0;
-      if (apb_now != null) apb_fail($sformatf("access to 0x%03x cut by reset", apb_now.addr));
-      apb_now = null;
+      if (apb_now != null && apb_now.hold_reset) begin
+        apb_now.held = 1;
+      end else begin
+        if (apb_now != null) apb_fail($sformatf("access to 0x%03x cut by reset", apb_now.addr));
+        apb_now   = null;
+        apb_phase = 0;
+      end
     end
     if (rst_seen && in_reset) begin
+      release_cycle = cycles;
       release_sample = driver.presented && sample_vif.source_cb.tready;
       release_rec_valid = rec_acceptor.vif.monitor_cb.tvalid;
       release_rec_ready = rec_acceptor.vif.monitor_cb.tready;
@@ -310,6 +324,7 @@ class glj_top_env;
     sb.applied(word.channel, 32'(word.apply_field), 32'(word.next_index), 32'(word.effect_index));
     sb.gain_shown(gain_shown.index_low, gain_shown.index_high);
     sb.gain(word.channel, int'(signed'(word.gain)), 32'(word.apply_field), 32'(word.next_index));
+    sb.gain_ordered(word.channel, 32'(word.apply_field));
     sb.gain_presented(word.channel, 32'(word.apply_field));
     gain_count++;
   endfunction
@@ -362,6 +377,10 @@ class glj_top_env;
       $display("apb %0d: %s 0x%03x data 0x%08x pslverr %0d", cycles, req.write ? "write" : "read",
                req.addr, req.write ? req.data : req.rdata, req.error);
     end
+    if (req.held) begin
+      apb_complete_unseen(req);
+      return;
+    end
     if (req.write) begin
       exp_error = model.apb_write(req.addr, req.data, req.strb);
       if (req.check && req.error != exp_error) begin
@@ -393,6 +412,25 @@ class glj_top_env;
                  exp.mask
                  ));
       end
+    end
+  endfunction
+
+  // An access held through a reset ends on the first clock after it and
+  // leaves the model alone
+  function void apb_complete_unseen(glj_apb_req req);
+    apb_expect_t exp;
+    string what;
+    exp  = model.apb_unseen();
+    what = $sformatf("%s of 0x%03x held through reset", req.write ? "write" : "read", req.addr);
+    if (req.done_cycle != release_cycle) begin
+      apb_fail($sformatf(
+               "%s: PREADY %0d clocks after the reset", what, req.done_cycle - release_cycle));
+    end
+    if (req.check && req.error != exp.error) begin
+      apb_fail($sformatf("%s: PSLVERR %0d, expected %0d", what, req.error, exp.error));
+    end
+    if (req.check && !req.write && ((req.rdata ^ exp.data) & exp.mask) != 0) begin
+      apb_fail($sformatf("%s: PRDATA 0x%08x, expected 0x%08x", what, req.rdata, exp.data));
     end
   endfunction
 
@@ -458,7 +496,7 @@ class glj_top_env;
           apb_phase = 0;
           vif.psel <= 1'b0;
           vif.penable <= 1'b0;
-        end else begin
+        end else if (rst_seen) begin
           apb_wait++;
           if (apb_wait > vif.APB_WAIT_LIMIT) apb_abandon();
         end
@@ -467,6 +505,10 @@ class glj_top_env;
         vif.penable <= 1'b1;
         apb_phase = 2;
         apb_wait  = 0;
+        if (apb_now.reset_on_access > 0) begin
+          reset_left = apb_now.reset_on_access;
+          reset_release = 0;
+        end
       end
       default: ;
     endcase

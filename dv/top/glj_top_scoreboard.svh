@@ -187,6 +187,11 @@ class glj_top_scoreboard;
   int unsigned shown_low;
   int unsigned shown_high;
 
+  // Order of the words across channels against the model's round robin,
+  // checked by the tests that keep TREADY changes clear of block ends
+  bit gain_order;
+  int unsigned gain_order_count;
+
   function new(glj_model reference_model, int unsigned run_seed);
     model  = reference_model;
     seed   = run_seed;
@@ -199,6 +204,7 @@ class glj_top_scoreboard;
     arms_resolved = 0;
     word_matched = 0;
     word_late = 0;
+    gain_order = 0;
     foreach (track_per_ch[ch]) track_per_ch[ch] = 0;
     foreach (acq_per_ch[ch]) acq_per_ch[ch] = 0;
     acq_matched = 0;
@@ -213,6 +219,7 @@ class glj_top_scoreboard;
 
   // Everything in flight is lost in a reset
   function void flush();
+    gain_order_count = 0;
     for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
       next_block[ch] = 0;
       anchor_block[ch] = -1;
@@ -317,6 +324,7 @@ class glj_top_scoreboard;
     if (exp.gain_change_care && got.acq.gain_change != exp.gain_change) begin
       diff = {diff, " gain change"};
     end
+    if (got.acq.capture_index != exp.capture_index) diff = {diff, " S0"};
     if (got.acq.half_chip != exp.half_chip) diff = {diff, " h0"};
     if (exp.acq_aborted) begin
       if (got.acq.detected || got.acq.noise_sum != 0 || got.acq.cells != 0)
@@ -633,6 +641,33 @@ class glj_top_scoreboard;
            ch,
            word_index,
            index_low
+           ));
+    end
+  endfunction
+
+  // Channel of the next word in the model's order of presentation
+  function void gain_ordered(int ch, int unsigned word_index);
+    glj_model_gain stream;
+    int unsigned   position;
+    stream   = model.gain_stream;
+    position = gain_order_count++;
+    if (!gain_order) return;
+    if (position >= stream.shown.size()) begin
+      fail($sformatf(
+           "gain word %0d (ch %0d, index %0d) accepted, the model has presented %0d",
+           position,
+           ch,
+           word_index,
+           stream.shown.size()
+           ));
+    end else if (stream.shown[position].ch != ch) begin
+      fail($sformatf(
+           "gain word %0d from ch %0d (index %0d), the model's round robin presents ch %0d (index %0d)",
+           position,
+           ch,
+           word_index,
+           stream.shown[position].ch,
+           stream.shown[position].index
            ));
     end
   endfunction

@@ -13,6 +13,9 @@ module tb_apb_agent;
   localparam int unsigned DEFAULT_BUDGET = 20_000;
   localparam int unsigned STALL_WAITS = 40;
   localparam int unsigned SCRATCH_WORDS = 16;
+  localparam int unsigned HELD_ADDRESS = 32'h024;
+  localparam int unsigned HELD_DATA = 32'hA5A5_0F0F;
+  localparam int unsigned HELD_RESET = 2;
 
   glj_top_if bench ();
 
@@ -67,6 +70,8 @@ module tb_apb_agent;
     int unsigned data;
     int unsigned value;
     int unsigned address;
+    int unsigned errors_before;
+    int unsigned resets_before;
 
     env = new(bench, MAX_CHANNELS, 1'b1, 1'b1, "apb_agent", DEFAULT_BUDGET);
     env.start();
@@ -109,6 +114,34 @@ module tb_apb_agent;
     if (value != 32'h1234_5678)
       errors.push_back($sformatf("read 0x%08x after the stalled access", value));
     if (env.apb_timeouts != 1) errors.push_back("access after the stalled one timed out");
+
+    // A master that is not reset holds its access through a reset that
+    // starts on the access clock, and the access ends on the first clock
+    // after it
+    errors_before = env.apb_errors;
+    resets_before = env.resets;
+    req = new();
+    req.write = 1'b1;
+    req.addr = HELD_ADDRESS;
+    req.data = HELD_DATA;
+    req.strb = 4'hF;
+    req.check = 1'b0;
+    req.hold_reset = 1'b1;
+    req.reset_on_access = HELD_RESET;
+    env.apb(req);
+    if (!req.held || env.resets != resets_before + 1)
+      errors.push_back("held access did not meet the reset");
+    if (req.done_cycle != env.release_cycle)
+      errors.push_back(
+          $sformatf(
+          "held access ended %0d clocks after the reset", req.done_cycle - env.release_cycle));
+    if (scratch_r[HELD_ADDRESS[5:2]] != HELD_DATA)
+      errors.push_back($sformatf("held write left 0x%08x", scratch_r[HELD_ADDRESS[5:2]]));
+    if (env.apb_errors != errors_before)
+      errors.push_back($sformatf("%0d APB errors on the held access", env.apb_errors - errors_before
+                       ));
+    env.read(HELD_ADDRESS, value, 0);
+    if (value != HELD_DATA) errors.push_back($sformatf("read 0x%08x after the held write", value));
 
     reason = (errors.size() > 0) ? errors[0] : "";
     $display("%s: %0d clocks, %0d APB time-outs, %0d assertion failures", env.name, env.cycles,
