@@ -17,6 +17,16 @@ class glj_top_acq_tests extends glj_top_ctrl_tests;
   localparam int unsigned STATUS_GEN_SHIFT = 4;
   localparam real AGC_STEP_DB = 1.0;
   localparam longint unsigned SEARCH_BUDGET = 400000;
+  localparam int TIMEOUT_CHANNEL = 28;
+  localparam int SILENT_CHANNEL = 3;
+  localparam int unsigned SHORT_TIMEOUTS[5] = '{1, 13, 16, 23, 0};
+  localparam int unsigned SHORT_PERIOD = 255;
+  localparam int unsigned SHORT_OFFSET = 100;
+  localparam int unsigned SHORT_WINDOW = 4;
+  localparam int unsigned SHORT_BUDGET = 40000;
+  localparam int unsigned ABORT_TIMEOUT = 2000;
+  localparam int unsigned ABORT_SETTLE = 1000;
+  localparam int unsigned ABORT_WINDOW = 64;
 
   // S_A expected for each channel's latest START_ACQ
   int unsigned search_origin[MAX_CHANNELS];
@@ -580,13 +590,220 @@ class glj_top_acq_tests extends glj_top_ctrl_tests;
   endtask
 
   // ==========================================================================
+  // acq_timeout_short
+  // ==========================================================================
+
+  // Next acquisition record of a channel from a log position, or null
+  task next_search(int ch, int from, int unsigned budget, string what, output glj_top_record rec,
+                   output int position);
+    wait_logged(ch, from, KIND_ACQ, 0, budget, position);
+    rec = null;
+    if (position < 0) begin
+      error($sformatf("%s: ch %0d has no acquisition record after %0d clocks", what, ch, budget));
+      return;
+    end
+    rec = logged(ch, position);
+  endtask
+
+  // S_A of the run, from the last started event before a log position
+  function int unsigned origin_before(int ch, int position);
+    glj_top_record rec;
+    for (int k = position - 1; k >= 0; k--) begin
+      rec = logged(ch, k);
+      if (rec.kind == KIND_EVENT && rec.event_code == EV_STARTED) return rec.index;
+    end
+    return 0;
+  endfunction
+
+  // A capture of a channel that sends on every clock, S0 and h0 by the rule
+  function void check_full_capture(int ch, glj_top_record rec, int position, int unsigned shown,
+                                   string what);
+    int unsigned origin;
+    origin = origin_before(ch, position);
+    $display("%s: ch %0d S_A %0d, %s, index %0d at the record", what, ch, origin, rec.describe(),
+             shown);
+    if (rec.acq.aborted) begin
+      error($sformatf(
+            "%s: ch %0d capture aborted at S0 %0d h0 %0d with a sample on every clock",
+            what,
+            ch,
+            rec.acq.capture_index,
+            rec.acq.half_chip
+            ));
+      return;
+    end
+    if (rec.acq.capture_index - origin >= HALF_RANGE || shown - rec.acq.capture_index
+        < CAPTURE_SAMPLES) begin
+      error($sformatf(
+            "%s: ch %0d capture from S0 %0d with S_A %0d, index %0d at the record",
+            what,
+            ch,
+            rec.acq.capture_index,
+            origin,
+            shown
+            ));
+    end
+    if (rec.acq.half_chip != (rec.acq.capture_index - origin) % (2 * cfg[ch].period)) begin
+      error($sformatf(
+            "%s: ch %0d h0 %0d for S0 %0d and S_A %0d",
+            what,
+            ch,
+            rec.acq.half_chip,
+            rec.acq.capture_index,
+            origin
+            ));
+    end
+  endfunction
+
+  // START_ACQ while the channel sends one sample on every clock, so that no
+  // clock of the run is without a sample of the channel
+  task short_timeout_run(int ch, int unsigned timeout, string what);
+    glj_top_record rec;
+    int from;
+    int position;
+    glj_apb_req stop;
+    env.write(REG_ACQ_TIMEOUT, timeout);
+    from = env.rec_log[ch].size();
+    place_phase(ch, ACQ_START_CLOCKS + 4, real'(SHORT_OFFSET) + 1.75);
+    env.write(bank(ch, CH_COMMAND), CMD_START_ACQ);
+    next_search(ch, from, SHORT_BUDGET, what, rec, position);
+    if (rec != null) check_full_capture(ch, rec, position, env.block_index(ch), what);
+    stop_now(ch, stop);
+    env.wait_cycles(200);
+  endtask
+
+  task acq_timeout_short();
+    int ch;
+    int silent;
+    int from;
+    int position;
+    int unsigned value;
+    glj_top_record rec;
+    glj_apb_req stop;
+    string what;
+    ch = TIMEOUT_CHANNEL % num_channels;
+    silent = SILENT_CHANNEL % num_channels;
+    search_setup(0);
+    search_channel(ch, 8, SHORT_PERIOD, SHORT_OFFSET, SHORT_WINDOW);
+    search_channel(silent, 8, SHORT_PERIOD, SHORT_OFFSET, SHORT_WINDOW);
+    env.order(ORDER_ROUND_ROBIN, 32'd1 << ch, 1.0);
+    env.wait_cycles(300);
+    foreach (SHORT_TIMEOUTS[k]) begin
+      short_timeout_run(ch, SHORT_TIMEOUTS[k], $sformatf(
+                        "acq_timeout_short, timeout %0d", SHORT_TIMEOUTS[k]));
+    end
+
+    // A channel that never sends after its start sample is aborted behind
+    // the capture of one that sends on every clock
+    what = "acq_timeout_short, silent channel";
+    env.write(REG_ACQ_TIMEOUT, SHORT_TIMEOUTS[1]);
+    from = env.rec_log[silent].size();
+    position = env.rec_log[ch].size();
+    place_phase(ch, ACQ_START_CLOCKS + 4, real'(SHORT_OFFSET) + 1.75);
+    env.write(bank(ch, CH_COMMAND), CMD_START_ACQ);
+    env.write(bank(silent, CH_COMMAND), CMD_START_ACQ);
+    env.inject_channel = silent;
+    env.inject_at = env.cycles + 4 * ACQ_START_CLOCKS;
+    next_search(ch, position, SHORT_BUDGET, what, rec, position);
+    if (rec != null) check_full_capture(ch, rec, position, env.block_index(ch), what);
+    next_search(silent, from, SHORT_BUDGET, what, rec, position);
+    if (rec != null) begin
+      $display("%s: ch %0d %s", what, silent, rec.describe());
+      if (!rec.acq.aborted || rec.acq.capture_index != 0 || rec.acq.half_chip != 0) begin
+        error($sformatf(
+              "%s: ch %0d %s, expected aborted with S0 0 and h0 0", what, silent, rec.describe()));
+      end
+      if (env.block_index(silent) != origin_before(silent, position) + 1) begin
+        error($sformatf("%s: ch %0d sent %0d samples", what, silent, env.block_index(silent)));
+      end
+    end
+    check_state(silent, ST_LOST, what);
+    env.read(REG_IRQ_RAW, value, 0);
+    if ((value & cause(IRQ_CAPTURE_ABORTED)) == 0) error({what, ": no capture aborted cause"});
+    stop_now(ch, stop);
+    finish_run(32'd1 << silent, "acq_timeout_short");
+  endtask
+
+  // ==========================================================================
+  // acq_abort_h0
+  // ==========================================================================
+
+  // The second channel's capture starts behind the first one's search and
+  // its samples stop in mid-capture. Its aborted record keeps S0 and h0.
+  task acq_abort_h0();
+    int a;
+    int b;
+    int from_a;
+    int from_b;
+    int position;
+    int unsigned origin;
+    int unsigned half_chip;
+    glj_top_record rec;
+    glj_apb_req stop;
+    string what;
+    what = "acq_abort_h0";
+    a = 12 % num_channels;
+    b = 13 % num_channels;
+    search_setup(0);
+    env.write(REG_ACQ_TIMEOUT, ABORT_TIMEOUT);
+    search_channel(a, 8, SHORT_PERIOD, SHORT_OFFSET, ABORT_WINDOW);
+    search_channel(b, 8, SHORT_PERIOD, SHORT_OFFSET, ABORT_WINDOW);
+    env.order(ORDER_ROUND_ROBIN, (32'd1 << a) | (32'd1 << b), 1.0);
+    env.wait_cycles(300);
+    from_a = env.rec_log[a].size();
+    from_b = env.rec_log[b].size();
+    place_phase(a, ACQ_START_CLOCKS + 4, real'(SHORT_OFFSET) + 20.3);
+    env.write(bank(a, CH_COMMAND), CMD_START_ACQ);
+    env.write(bank(b, CH_COMMAND), CMD_START_ACQ);
+
+    // The first result leaves the second channel in mid-capture
+    next_search(a, from_a, 2 * SHORT_BUDGET, what, rec, position);
+    if (rec == null) return;
+    stop_now(a, stop);
+    env.wait_cycles(ABORT_SETTLE);
+    if (env.rec_log[b].size() > from_b + 1) begin
+      error($sformatf(
+            "%s: ch %0d has %0d records before its input stops",
+            what,
+            b,
+            env.rec_log[b].size() - from_b
+            ));
+    end
+    env.order(ORDER_ROUND_ROBIN, 32'd1 << a, 1.0);
+    next_search(b, from_b, 4 * ABORT_TIMEOUT, what, rec, position);
+    if (rec == null) return;
+    origin = origin_before(b, position);
+    half_chip = (rec.acq.capture_index - origin) % (2 * cfg[b].period);
+    $display("%s: ch %0d S_A %0d, %s, h0 %0d by the rule", what, b, origin, rec.describe(),
+             half_chip);
+    if (!rec.acq.aborted) error($sformatf("%s: ch %0d %s not aborted", what, b, rec.describe()));
+    if (rec.acq.capture_index - origin >= HALF_RANGE || rec.acq.capture_index == 0) begin
+      error($sformatf(
+            "%s: ch %0d %s took no sample before its input stopped", what, b, rec.describe()));
+    end else if (rec.acq.half_chip != half_chip) begin
+      error($sformatf(
+            "%s: ch %0d S0 %0d S_A %0d P %0d: h0 %0d, expected %0d",
+            what,
+            b,
+            rec.acq.capture_index,
+            origin,
+            cfg[b].period,
+            rec.acq.half_chip,
+            half_chip
+            ));
+    end
+    check_state(b, ST_LOST, what);
+    finish_run(32'd1 << b, what);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
   virtual task run(string name);
     case (name)
       "acq_one", "acq_wrap", "acq_short", "acq_traffic", "acq_capture_stop", "acq_agc_step",
-          "acq_all", "acq_retry": begin
+          "acq_all", "acq_retry", "acq_timeout_short", "acq_abort_h0": begin
         if (!polys.load(POLY_FILE)) begin
           error($sformatf("cannot read %s", POLY_FILE));
           return;
@@ -605,6 +822,8 @@ class glj_top_acq_tests extends glj_top_ctrl_tests;
       "acq_capture_stop": acq_capture_stop();
       "acq_agc_step": acq_agc_step();
       "acq_all": acq_all();
+      "acq_timeout_short": acq_timeout_short();
+      "acq_abort_h0": acq_abort_h0();
       default: acq_retry();
     endcase
   endtask

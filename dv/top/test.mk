@@ -26,7 +26,8 @@ endef
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(test))))
 
 # Acquisition against the model, default build
-ACQ_TESTS := acq_one acq_wrap acq_short acq_traffic acq_capture_stop acq_agc_step acq_all acq_retry
+ACQ_TESTS := acq_one acq_wrap acq_short acq_traffic acq_capture_stop acq_agc_step acq_all acq_retry \
+  acq_timeout_short acq_abort_h0
 
 $(foreach test,$(ACQ_TESTS),$(eval $(call top_test,$(test))))
 
