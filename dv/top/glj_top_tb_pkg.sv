@@ -21,6 +21,7 @@ package glj_top_tb_pkg;
   `include "glj_top_pullin_tests.svh"
   `include "glj_top_cmd_tests.svh"
   `include "glj_top_load_tests.svh"
+  `include "glj_top_bus_tests.svh"
 
 endpackage
 /* verilator lint_on DECLFILENAME */

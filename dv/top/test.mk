@@ -13,7 +13,7 @@ model_TIMEOUT := 300
 # Functional tests against the model, default build
 TOP_TESTS := one_channel all_channels same_channel period_wrap agc_run backpressure reset_mid \
   reprogram reset_all start_arm restarts apb_reads gain_backpressure rec_overflow irq agc_handoff \
-  restarts_acq rec_order start_acq_next gen_alias dll_gains full_load
+  restarts_acq rec_order start_acq_next gen_alias dll_gains full_load gain_rr apb_reset_held
 
 define top_test
 TESTS += top_$(1)
