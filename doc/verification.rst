@@ -60,7 +60,8 @@ The testbench is built from the following parts.
      - Record and gain word comparison with the tolerances of section 3
    * - Top-level tests
      - ``dv/top/tb_top.sv``, ``glj_top_tests.svh``, ``glj_top_ctrl_tests.svh``,
-       ``glj_top_acq_tests.svh``, ``glj_top_pullin_tests.svh``
+       ``glj_top_acq_tests.svh``, ``glj_top_pullin_tests.svh``,
+       ``glj_top_bus_tests.svh``
      - Test cases selected by ``+test=NAME``
    * - Accuracy runs
      - ``dv/accuracy/tb_accuracy.sv``, ``glj_accuracy_tests.svh``,
@@ -80,10 +81,14 @@ channelizer sees it.
 The APB agent holds an access in its access phase until PREADY is sampled
 high and applies it to the model on that clock. Up to 16 wait states are
 accepted. An access still waiting after 16 is ended and counted as an APB
-error, so a missing PREADY fails the test instead of stopping it. The port assertions check that nothing is transferred in reset,
-that ``s_axis_sample_tready`` is high outside reset, that both output streams
-hold a presented word until it is accepted, that no access has more than 16
-wait states and that handshakes are never unknown.
+error, so a missing PREADY fails the test instead of stopping it. An access
+can also be held through a reset, as by a master that is not reset, and the
+agent can start that reset on the access clock. Such an access must end on
+the first clock after the reset, and it is checked against the model as
+section 2.1 describes. The port assertions check that nothing is transferred
+in reset, that ``s_axis_sample_tready`` is high outside reset, that both
+output streams hold a presented word until it is accepted, that no access has
+more than 16 wait states and that handshakes are never unknown.
 
 A watchdog ends a run with FAIL after ``+cycles`` clocks (3,000,000 by default
 in ``tb_top``, 20,000,000 in the accuracy and acquisition runs). Each run
@@ -120,7 +125,14 @@ newer word replaces a pending one and is counted, one word is presented at a
 time in round-robin order, and a word whose index has arrived when it is
 presented is re-stamped and counted as late. The counts and the sequence of
 words it predicts hold for the design whenever TREADY changes away from block
-ends and index arrivals, which the ``gain_backpressure`` test ensures.
+ends and index arrivals, which the ``gain_backpressure`` test ensures. The
+model also keeps the order in which words of all channels are presented. In
+``gain_rr`` the scoreboard compares the channel of every accepted word with
+that order.
+
+An APB access whose setup fell in a reset and that the master held through
+it is not applied to the model. The model answers it with PSLVERR and PRDATA
+zero, and the access must end on the first clock after the reset.
 
 2.2 Readings of the specification
 ---------------------------------
@@ -196,10 +208,20 @@ section 5.6 of the specification and takes S_A from the design's started
 event, which the tests check against the 15-clock load time. It captures the
 same derotated samples as the design from S0 on, which it takes from the
 acquisition record, and computes every cell and straddle energy, the noise
-sum, the decision, the peak list and the handoff in double precision. The
-specification leaves three of the points below open. The margin at the
-quantiser step is kept, although the derotated samples of design and model
-are equal.
+sum, the decision, the peak list and the handoff in double precision.
+
+The model keeps the clock of every transfer of the channel. From S0 on, the
+capture is aborted after the first captured sample that is followed by more
+than ``ACQ_TIMEOUT`` clocks without a transfer of the channel, and a value of
+zero never aborts. An aborted record keeps S0 and h0 = (S0 - S_A) mod 2P. The
+clock on which a capture begins depends on the searches of other channels and
+is not predicted. A record aborted before its first sample must therefore
+show S0 and h0 zero, and it is accepted only if the channel went more than
+``ACQ_TIMEOUT`` clocks without a transfer after the attempt began. The model
+reads ``ACQ_TIMEOUT`` when the record arrives, so the tests write it only
+while no acquisition runs. The specification leaves three of the points below
+open. The margin at the quantiser step is kept, although the derotated
+samples of design and model are equal.
 
 .. list-table:: Open points of the acquisition comparison
    :header-rows: 1
@@ -391,7 +413,9 @@ The tests below run in ``make test`` on seed 1. Every test uses
        reads with every count of wait states from 0 to 16 must complete with
        the written data and no error. An access held for 40 wait states must
        be ended after 16 with one APB error and one assertion failure, and the
-       next access must complete normally.
+       next access must complete normally. A write held through a reset of two
+       clocks that starts on its access clock must end on the first clock
+       after the reset with its data written.
    * - ``top_one_channel``
      - default
      - Register identity and access rules, one channel at 0.8 sample per
@@ -496,6 +520,22 @@ The tests below run in ``make test`` on seed 1. Every test uses
      - Four channels with blocks of 512 a quarter block apart, eight stalls
        of 1,200 to 40,000 clocks on the gain stream. ``CH_AGC_COUNTS`` and
        the words seen must equal the gain word queue of the model.
+   * - ``top_gain_rr``
+     - default
+     - AGC on channels 9, 10 and 11 with blocks of 128 and the gain stream
+       held. The word of 9 is presented, then words of 11 and 10 form, and
+       the stream must give 9, 10, 11. A second word of 9 formed after and
+       again before a word of 10, while the first is held, must give 9, 10, 9.
+       Every word is also compared with the order of the model.
+   * - ``top_apb_reset_held``
+     - default
+     - With ``IRQ_ENABLE`` written 0xFF, a write of 0x0F to ``IRQ_ENABLE``, a
+       read of ``IRQ_ENABLE``, a START_AT and a read of ``CH_POLY_I`` are each
+       set up and met on their access clock by a reset of 1, 2 and 3 clocks,
+       and the master holds them until PREADY. Each must end on the first
+       clock after the reset with PSLVERR, PRDATA zero and no effect, so that
+       ``IRQ_ENABLE`` reads 0 and the channel stays idle. A write set up on
+       the first clock after a reset must take effect.
    * - ``top_rec_overflow``
      - default
      - 16 channels, the record stream held until a record is dropped and
@@ -574,6 +614,22 @@ The tests below run in ``make test`` on seed 1. Every test uses
      - A noise-only channel with ``ACQ_RETRIES`` = 2 is retried and then
        lost with acquisition failed, and with ``AUTO_REACQUIRE`` set it
        re-enters acquire
+   * - ``top_acq_timeout_short``
+     - default
+     - ``ACQ_CFG`` 0, channel 28 with a code of period 255 and a 4-chip window,
+       one sample of the channel on every clock. START_ACQ with
+       ``ACQ_TIMEOUT`` 1, 13, 16, 23 and 0 in turn. No capture may be aborted,
+       each takes 8,192 samples from S0 with h0 = (S0 - S_A) mod 2P, and
+       each record must match the model. Then a channel queued behind that
+       capture sends nothing after its start sample and must be aborted with
+       S0 and h0 zero and left lost.
+   * - ``top_acq_abort_h0``
+     - default
+     - ``ACQ_CFG`` 0, ``ACQ_TIMEOUT`` 2,000, two channels with codes of period
+       255 fed in turn at one sample per clock and started by START_ACQ
+       together. The second channel's input stops 1,000 clocks after the
+       first channel's record, in mid-capture. Its record must be aborted
+       with S0 taken and h0 = (S0 - S_A) mod 2P, as the model gives.
    * - ``top_pullin_limit``
      - default
      - Channels that cannot reach ``LOCK_TRACK`` in time (a strong pilot, a
