@@ -127,8 +127,8 @@ presented is re-stamped and counted as late. The counts and the sequence of
 words it predicts hold for the design whenever TREADY changes away from block
 ends and index arrivals, which the ``gain_backpressure`` test ensures. The
 model also keeps the order in which words of all channels are presented. In
-``gain_rr`` the scoreboard compares the channel of every accepted word with
-that order.
+``gain_rr``, and in any run with ``+gain_order``, the scoreboard compares the
+channel of every accepted word with that order.
 
 An APB access whose setup fell in a reset and that the master held through
 it is not applied to the model. The model answers it with PSLVERR and PRDATA

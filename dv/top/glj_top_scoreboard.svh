@@ -188,7 +188,8 @@ class glj_top_scoreboard;
   int unsigned shown_high;
 
   // Order of the words across channels against the model's round robin,
-  // checked by the tests that keep TREADY changes clear of block ends
+  // checked by the tests that keep TREADY changes clear of block ends or
+  // with +gain_order
   bit gain_order;
   int unsigned gain_order_count;
 
@@ -204,7 +205,7 @@ class glj_top_scoreboard;
     arms_resolved = 0;
     word_matched = 0;
     word_late = 0;
-    gain_order = 0;
+    gain_order = $test$plusargs("gain_order");
     foreach (track_per_ch[ch]) track_per_ch[ch] = 0;
     foreach (acq_per_ch[ch]) acq_per_ch[ch] = 0;
     acq_matched = 0;
