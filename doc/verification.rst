@@ -534,7 +534,8 @@ The tests below run in ``make test`` on seed 1. Every test uses
        set up and met on their access clock by a reset of 1, 2 and 3 clocks,
        and the master holds them until PREADY. Each must end on the first
        clock after the reset with PSLVERR, PRDATA zero and no effect, so that
-       ``IRQ_ENABLE`` reads 0 and the channel stays idle. A write set up on
+       ``IRQ_ENABLE`` reads 0 and the channel stays idle. The same holds for
+       the write when the reset starts on its setup clock. A write set up on
        the first clock after a reset must take effect.
    * - ``top_rec_overflow``
      - default
@@ -620,9 +621,10 @@ The tests below run in ``make test`` on seed 1. Every test uses
        one sample of the channel on every clock. START_ACQ with
        ``ACQ_TIMEOUT`` 1, 13, 16, 23 and 0 in turn. No capture may be aborted,
        each takes 8,192 samples from S0 with h0 = (S0 - S_A) mod 2P, and
-       each record must match the model. Then a channel queued behind that
-       capture sends nothing after its start sample and must be aborted with
-       S0 and h0 zero and left lost.
+       each record must match the model. With ``ACQ_TIMEOUT`` 13, samples
+       exactly 13 clocks apart must not be aborted and samples 14 clocks apart
+       must be. Then a channel queued behind a capture sends nothing after its
+       start sample and must be aborted with S0 and h0 zero and left lost.
    * - ``top_acq_abort_h0``
      - default
      - ``ACQ_CFG`` 0, ``ACQ_TIMEOUT`` 2,000, two channels with codes of period

@@ -615,7 +615,8 @@ class glj_top_acq_tests extends glj_top_ctrl_tests;
     return 0;
   endfunction
 
-  // A capture of a channel that sends on every clock, S0 and h0 by the rule
+  // A capture of a channel that never goes ACQ_TIMEOUT clocks without a
+  // sample, S0 and h0 by the rule
   function void check_full_capture(int ch, glj_top_record rec, int position, int unsigned shown,
                                    string what);
     int unsigned origin;
@@ -624,7 +625,7 @@ class glj_top_acq_tests extends glj_top_ctrl_tests;
              shown);
     if (rec.acq.aborted) begin
       error($sformatf(
-            "%s: ch %0d capture aborted at S0 %0d h0 %0d with a sample on every clock",
+            "%s: ch %0d capture aborted at S0 %0d h0 %0d, no gap of ACQ_TIMEOUT clocks",
             what,
             ch,
             rec.acq.capture_index,
@@ -654,6 +655,50 @@ class glj_top_acq_tests extends glj_top_ctrl_tests;
             ));
     end
   endfunction
+
+  // One sample of a channel every so many clocks while spacing_on is set
+  bit spacing_on;
+
+  task spaced_feed(int ch, int unsigned spacing);
+    longint unsigned next;
+    next = env.cycles + 1;
+    while (spacing_on) begin
+      env.inject_channel = ch;
+      env.inject_at = next;
+      while (env.inject_channel >= 0) env.wait_cycles(1);
+      next = env.inject_cycle + longint'(spacing);
+    end
+  endtask
+
+  // START_ACQ while the channel sends one sample every spacing clocks and
+  // nothing else is sent
+  task spaced_timeout_run(int ch, int unsigned spacing, int unsigned timeout, string what);
+    glj_top_record rec;
+    int from;
+    int position;
+    glj_apb_req stop;
+    env.pause_input(20);
+    env.write(REG_ACQ_TIMEOUT, timeout);
+    spacing_on = 1;
+    fork
+      spaced_feed(ch, spacing);
+    join_none
+    env.wait_cycles(4 * spacing);
+    from = env.rec_log[ch].size();
+    env.write(bank(ch, CH_COMMAND), CMD_START_ACQ);
+    next_search(ch, from, spacing * CAPTURE_SAMPLES + SHORT_BUDGET, what, rec, position);
+    spacing_on = 0;
+    env.wait_cycles(2 * spacing);
+    if (rec != null && spacing <= timeout) begin
+      check_full_capture(ch, rec, position, env.block_index(ch), what);
+    end else if (rec != null) begin
+      $display("%s: ch %0d %s", what, ch, rec.describe());
+      if (!rec.acq.aborted) error($sformatf("%s: ch %0d %s not aborted", what, ch, rec.describe()));
+    end
+    stop_now(ch, stop);
+    env.wait_cycles(200);
+    env.resume_input();
+  endtask
 
   // START_ACQ while the channel sends one sample on every clock, so that no
   // clock of the run is without a sample of the channel
@@ -692,6 +737,13 @@ class glj_top_acq_tests extends glj_top_ctrl_tests;
       short_timeout_run(ch, SHORT_TIMEOUTS[k], $sformatf(
                         "acq_timeout_short, timeout %0d", SHORT_TIMEOUTS[k]));
     end
+
+    // Samples exactly ACQ_TIMEOUT clocks apart are never aborted, one clock
+    // more apart they are
+    spaced_timeout_run(ch, SHORT_TIMEOUTS[1], SHORT_TIMEOUTS[1], $sformatf(
+                       "acq_timeout_short, every %0d clocks", SHORT_TIMEOUTS[1]));
+    spaced_timeout_run(ch, SHORT_TIMEOUTS[1] + 1, SHORT_TIMEOUTS[1], $sformatf(
+                       "acq_timeout_short, every %0d clocks", SHORT_TIMEOUTS[1] + 1));
 
     // A channel that never sends after its start sample is aborted behind
     // the capture of one that sends on every clock

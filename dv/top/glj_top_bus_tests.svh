@@ -93,7 +93,7 @@ class glj_top_bus_tests extends glj_top_load_tests;
 
     // The first word is presented and held, two more come in reverse order
     gain_block(a);
-    if (!env.gain_acceptor.vif.monitor_cb.tvalid || env.gain_acceptor.vif.monitor_cb.tuser != a)
+    if (!env.gain_acceptor.vif.monitor_cb.tvalid || int'(env.gain_acceptor.vif.monitor_cb.tuser) != a)
       error($sformatf("gain_rr: no word of ch %0d presented after its block", a));
     gain_block(c);
     gain_block(b);
@@ -121,14 +121,17 @@ class glj_top_bus_tests extends glj_top_load_tests;
   // apb_reset_held
   // ==========================================================================
 
-  // An access set up before a reset that starts on its access clock, held
-  // by the master until PREADY
+  // An access met by a reset that starts on its access clock, or on its
+  // setup clock, held by the master until PREADY
   task held_access(bit write, int unsigned addr, int unsigned data, int unsigned length,
-                   string what);
+                   string what, bit at_setup = 0);
     glj_apb_req req;
     int unsigned value;
     int ch;
+    string clock_name;
     ch = HELD_CHANNEL % num_channels;
+    if (at_setup) clock_name = "setup";
+    else clock_name = "access";
     env.write(REG_IRQ_ENABLE, MASK_IRQ);
     env.write(bank(ch, CH_POLY_I), HELD_POLY);
     req = new();
@@ -139,10 +142,11 @@ class glj_top_bus_tests extends glj_top_load_tests;
     req.check = 1;
     req.hold_reset = 1;
     req.reset_on_access = length;
+    req.reset_at_setup = at_setup;
     env.apb(req);
-    $display("apb_reset_held: %s, reset of %0d, PREADY %0d clocks after it, PSLVERR %0d, %s", what,
-             length, req.done_cycle - env.release_cycle, req.error, $sformatf("PRDATA 0x%08x",
-                                                                              req.rdata));
+    $display("apb_reset_held: %s, reset of %0d from the %s clock: PREADY %0d clocks after it,",
+             what, length, clock_name, req.done_cycle - env.release_cycle);
+    $display("apb_reset_held: PSLVERR %0d, PRDATA 0x%08x", req.error, req.rdata);
     if (!req.held)
       error($sformatf("apb_reset_held: %s, reset of %0d missed the access", what, length));
     env.read(REG_IRQ_ENABLE, value);
@@ -166,6 +170,7 @@ class glj_top_bus_tests extends glj_top_load_tests;
       program_channel(ch);
       held_access(1, bank(ch, CH_COMMAND), CMD_START_AT, length, "START_AT");
       held_access(0, bank(ch, CH_POLY_I), 0, length, "read of CH_POLY_I");
+      held_access(1, REG_IRQ_ENABLE, 32'h0F, length, "write of 0x0F to IRQ_ENABLE", 1);
     end
 
     // An access set up on the first clock after the reset is ordinary

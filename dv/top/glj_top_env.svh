@@ -17,9 +17,11 @@ class glj_apb_req;
   int unsigned done_index;
 
   // The master is not reset: it holds the access through a reset, which
-  // the agent starts on the access clock when reset_on_access is non-zero
+  // the agent starts on the access clock when reset_on_access is non-zero,
+  // or on the setup clock with reset_at_setup
   bit hold_reset;
   int unsigned reset_on_access;
+  bit reset_at_setup;
   bit held;
 endclass
 
@@ -505,7 +507,7 @@ class glj_top_env;
         vif.penable <= 1'b1;
         apb_phase = 2;
         apb_wait  = 0;
-        if (apb_now.reset_on_access > 0) begin
+        if (apb_now.reset_on_access > 0 && !apb_now.reset_at_setup) begin
           reset_left = apb_now.reset_on_access;
           reset_release = 0;
         end
@@ -530,6 +532,10 @@ class glj_top_env;
       vif.pstrb <= apb_now.write ? apb_now.strb : 4'($urandom());
       vif.pprot <= 3'($urandom());
       apb_phase = 1;
+      if (apb_now.reset_on_access > 0 && apb_now.reset_at_setup) begin
+        reset_left = apb_now.reset_on_access;
+        reset_release = 0;
+      end
     end
   endfunction
 
