@@ -69,11 +69,12 @@ The ports of glj_interp are listed below. Types are those of glj_pkg.
    * - ``i_cfg_wr``
      - in
      - glj_cfg_wr_t
-     - Configuration broadcast, CFG_START_OFFSET and CFG_SPACING are kept
+     - Configuration broadcast, CFG_START_OFFSET, CFG_SPACING and
+       CFG_INTERVAL_N are kept
    * - ``i_loop_cfg``
      - in
      - glj_loop_cfg_t
-     - INTERVAL_N, DLL_KP and DLL_KI are used
+     - DLL_KP and DLL_KI are used
    * - ``i_disc``
      - in
      - glj_disc_t
@@ -213,10 +214,10 @@ are listed below.
      - The context of section 2.1 (535)
      - 12
    * - Configuration (``u_cfg_ram``)
-     - ``i_cfg_wr``, CFG_START_OFFSET and CFG_SPACING, each under its own
-       write mask
+     - ``i_cfg_wr``, CFG_START_OFFSET, CFG_SPACING and CFG_INTERVAL_N, each
+       under its own write mask
      - Lookup stage, every sample, used at the update stage
-     - ``start_offset`` (25), ``spacing`` (6)
+     - ``start_offset`` (25), ``spacing`` (6), ``last_segment`` (8)
      - 1
    * - DLL (``u_dll_table``)
      - ``glj_dll``
@@ -285,7 +286,7 @@ unknown row from being used are listed below.
      - Only tracking samples read it, and a run begins with the start
        sample, which writes a fresh context without reading
    * - Configuration
-     - The glj_ctrl start sequence writes both fields before every arm
+     - The glj_ctrl start sequence writes every field before every arm
        (glj_head, glj_ctrl and glj_top design, section 2.4)
    * - DLL, FLL, mode
      - ``written_r``, one flop per channel, cleared in reset and by the
@@ -389,8 +390,15 @@ Chips are counted from the first chip of the run. Chip 0 of a segment sets
 ``seg_first``, chip 128 ``seg_mid`` and chip 255 ``seg_last``. On the middle
 chip the time sb.index + delta, with delta truncated to 16 fraction bits, is
 latched, and it is output as ``seg_time`` on the last chip. In track,
-``seg_in_interval`` runs from 0 to INTERVAL_N - 1 and ``interval_last`` is set
-on every chip of an interval's last segment. In pull-in both are zero.
+``seg_in_interval`` runs from 0 to N - 1 and ``interval_last`` is set on every
+chip of an interval's last segment. In pull-in both are zero.
+
+N is the INTERVAL_N of the channel's run. The start loads it as
+CFG_INTERVAL_N, and the configuration table keeps N - 1 as ``last_segment``,
+so the update stage compares ``seg_in_interval`` with it directly. A later
+write of the INTERVAL_N register reaches only channels started after it,
+because ``i_loop_cfg.interval_n`` is not used. The assertion ``a_interval_n_range``
+checks that every track sample finds N from 1 to 150 in its row.
 
 The output fields are listed below.
 
@@ -593,6 +601,11 @@ are listed below.
      - Pass
    * - interp_track
      - Track entry and interval counting with INTERVAL_N from 1 to 4
+     - Pass
+   * - interp_interval_n
+     - Four channels in track, each run with its own INTERVAL_N from 1 to 6,
+       while the INTERVAL_N register input is rewritten ten times with 0,
+       1, 2, 3, 7, 150, 151 and 255
      - Pass
    * - interp_bias
      - Early-late bias at spacing 8/64, 16/64 and 32/64, limit 0.002 chip

@@ -83,8 +83,9 @@ module glj_interp
   // ==========================================================================
 
   typedef struct packed {
-    logic [OFFSET_W-1:0]  start_offset;
-    logic [SPACING_W-1:0] spacing;
+    logic [OFFSET_W-1:0]   start_offset;
+    logic [SPACING_W-1:0]  spacing;
+    logic [INTERVAL_W-1:0] last_segment;
   } cfg_row_t;
 
   localparam int CFG_ROW_W = $bits(cfg_row_t);
@@ -92,6 +93,8 @@ module glj_interp
   index_t   cfg_index;
   logic     cfg_wr_offset;
   logic     cfg_wr_spacing;
+  logic     cfg_wr_interval;
+  logic     cfg_wr_en;
   cfg_row_t cfg_wr_row;
   cfg_row_t cfg_wr_mask;
   cfg_row_t cfg_row;
@@ -99,15 +102,21 @@ module glj_interp
   assign cfg_index = index_t'(i_cfg_wr.ch);
   assign cfg_wr_offset = i_cfg_wr.valid && (i_cfg_wr.field == CFG_START_OFFSET);
   assign cfg_wr_spacing = i_cfg_wr.valid && (i_cfg_wr.field == CFG_SPACING);
+  assign cfg_wr_interval = i_cfg_wr.valid && (i_cfg_wr.field == CFG_INTERVAL_N);
+  assign cfg_wr_en = cfg_wr_offset || cfg_wr_spacing || cfg_wr_interval;
 
+  // The run's INTERVAL_N is kept as its last segment number, so the update
+  // stage compares without a decrement.
   assign cfg_wr_row = '{
           start_offset: i_cfg_wr.data[OFFSET_W-1:0],
-          spacing: i_cfg_wr.data[SPACING_W-1:0]
+          spacing: i_cfg_wr.data[SPACING_W-1:0],
+          last_segment: i_cfg_wr.data[INTERVAL_W-1:0] - 1'b1
       };
 
   assign cfg_wr_mask = '{
           start_offset: {OFFSET_W{cfg_wr_offset}},
-          spacing: {SPACING_W{cfg_wr_spacing}}
+          spacing: {SPACING_W{cfg_wr_spacing}},
+          last_segment: {INTERVAL_W{cfg_wr_interval}}
       };
 
   // Read for every sample, so the spacing of a sample that is not tracked is
@@ -117,7 +126,7 @@ module glj_interp
       .WIDTH(CFG_ROW_W)
   ) u_cfg_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (cfg_wr_offset || cfg_wr_spacing),
+      .i_wr_en  (cfg_wr_en),
       .i_wr_addr(cfg_index),
       .i_wr_data(cfg_wr_row),
       .i_wr_mask(cfg_wr_mask),
@@ -150,6 +159,7 @@ module glj_interp
   logic unused_loop_cfg;
 
   assign unused_loop_cfg = ^{
+    i_loop_cfg.interval_n,
     i_loop_cfg.fll_kp_pullin,
     i_loop_cfg.fll_ki_pullin,
     i_loop_cfg.fll_kp_track,
@@ -267,7 +277,7 @@ module glj_interp
   assign seg_mid = chip && (ctx_in.chip_count == SEG_CHIP_W'(SEG_MID_CHIP));
   assign seg_last = chip && (ctx_in.chip_count == SEG_CHIP_W'(SEG_CHIPS - 1));
   assign track = (ctx_in.loop_mode == LOOP_TRACK);
-  assign interval_last = track && (ctx_in.seg_in_interval == i_loop_cfg.interval_n - 1'b1);
+  assign interval_last = track && (ctx_in.seg_in_interval == cfg_row.last_segment);
   assign interval_end = seg_last && interval_last;
 
   // Table application on the last chip of a segment
@@ -642,7 +652,7 @@ module glj_interp
     if (update_en) begin
       ctx_shadow_r[index_t'(head_r.sb.ch)] <= ctx_nxt;
     end
-    if (cfg_wr_offset || cfg_wr_spacing) begin
+    if (cfg_wr_en) begin
       cfg_shadow_r[cfg_index] <= (cfg_shadow_r[cfg_index] & ~cfg_wr_mask) |
           (cfg_wr_row & cfg_wr_mask);
     end
@@ -658,7 +668,7 @@ module glj_interp
       if (update_start) begin
         ctx_started_r[index_t'(head_r.sb.ch)] <= 1'b1;
       end
-      if (cfg_wr_offset || cfg_wr_spacing) begin
+      if (cfg_wr_en) begin
         cfg_written_r[cfg_index] <= cfg_written_r[cfg_index] | cfg_wr_mask;
       end
       cfg_expect_valid_r <= i_head.valid;
@@ -682,8 +692,15 @@ module glj_interp
 
   a_interval_n_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_run |-> (i_loop_cfg.interval_n != '0 && 32'(i_loop_cfg.interval_n) <= MAX_INTERVAL))
-  else $error("INTERVAL_N %0d out of range", i_loop_cfg.interval_n);
+      (update_run && track) |-> (32'(cfg_row.last_segment) < MAX_INTERVAL))
+  else
+    $error("INTERVAL_N %0d of channel %0d out of range", cfg_row.last_segment + 1'b1, head_r.sb.ch);
+
+  a_interval_n_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cfg_wr_interval |-> (i_cfg_wr.data[INTERVAL_W-1:0] != '0 &&
+                           32'(i_cfg_wr.data[INTERVAL_W-1:0]) <= MAX_INTERVAL))
+  else $error("INTERVAL_N %0d loaded for channel %0d", i_cfg_wr.data, i_cfg_wr.ch);
 `endif
 
 endmodule

@@ -273,7 +273,8 @@ package glj_pkg;
     CFG_START_LFSR_I = 4'd8,
     CFG_START_LFSR_Q = 4'd9,
     CFG_START_CHIP = 4'd10,
-    CFG_START_OFFSET = 4'd11
+    CFG_START_OFFSET = 4'd11,
+    CFG_INTERVAL_N = 4'd12
   } glj_cfg_field_e;
 
   typedef struct packed {
@@ -283,7 +284,8 @@ package glj_pkg;
     logic [31:0] data;
   } glj_cfg_wr_t;
 
-  // Global loop parameters, static while channels run
+  // Global loop parameters. The units count segments with the run's own
+  // INTERVAL_N from CFG_INTERVAL_N, not with interval_n here.
   typedef struct packed {
     logic [INTERVAL_W-1:0] interval_n;
     logic [15:0] dll_kp;

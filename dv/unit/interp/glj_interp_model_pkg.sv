@@ -205,7 +205,7 @@ package glj_interp_model_pkg;
     InterpChannel channel[];
     longint start_offset[];
     int spacing[];
-    int interval_n;
+    int interval_n[];
     int dll_kp;
     int dll_ki;
 
@@ -215,12 +215,13 @@ package glj_interp_model_pkg;
       channel = new[channels];
       start_offset = new[num_channels];
       spacing = new[num_channels];
+      interval_n = new[num_channels];
       foreach (channel[ch]) begin
         channel[ch] = new();
         start_offset[ch] = 0;
         spacing[ch] = SPACING_DEFAULT;
+        interval_n[ch] = 0;
       end
-      interval_n = 1;
       dll_kp = 0;
       dll_ki = 0;
     endfunction
@@ -231,6 +232,7 @@ package glj_interp_model_pkg;
         channel[ch] = new();
         start_offset[ch] = 0;
         spacing[ch] = SPACING_DEFAULT;
+        interval_n[ch] = 0;
       end
     endfunction
 
@@ -238,6 +240,7 @@ package glj_interp_model_pkg;
       case (wr.field)
         CFG_START_OFFSET: start_offset[wr.ch] = longint'(wr.data[TIME_FRAC_W:0]);
         CFG_SPACING: spacing[wr.ch] = int'(wr.data[SPACING_W-1:0]);
+        CFG_INTERVAL_N: interval_n[wr.ch] = int'(wr.data[INTERVAL_W-1:0]);
         default: ;
       endcase
     endfunction
@@ -343,7 +346,7 @@ package glj_interp_model_pkg;
       want.seg_unit = segment % UNIT_MOD;
       want.interval_unit = chan.track ? chan.intervals % UNIT_MOD : 0;
       want.seg_in_interval = chan.track ? chan.seg_in_interval : 0;
-      want.interval_last = chan.track && chan.seg_in_interval == interval_n - 1;
+      want.interval_last = chan.track && chan.seg_in_interval == interval_n[head.sb.ch] - 1;
 
       half_spacing = real'(spacing[head.sb.ch]) / 32.0;
       chan.evaluate(chan.chip_time - half_spacing, want.value_i[EARLY], want.value_q[EARLY],
@@ -380,7 +383,7 @@ package glj_interp_model_pkg;
           end
         end
         if (chan.track) begin
-          if (chan.seg_in_interval == interval_n - 1) begin
+          if (chan.seg_in_interval == interval_n[head.sb.ch] - 1) begin
             if (fll_en && chan.intervals >= 1) begin
               if (entry_matches(chan, TABLE_FLL, UNIT_INTERVAL, chan.intervals - 1)) begin
                 chan.fll = chan.entries[TABLE_FLL].value;

@@ -34,6 +34,7 @@ package glj_interp_tb_pkg;
     rand int unsigned start_delay;
     rand int unsigned length;
     rand int unsigned amplitude;
+    rand int unsigned interval_n;
     rand bit full_scale;
     rand bit acquire;
     rand bit constant_rate;
@@ -53,6 +54,7 @@ package glj_interp_tb_pkg;
     constraint c_start {start_delay inside {[0 : 40]};}
     constraint c_length {length inside {[min_length : max_length]};}
     constraint c_amplitude {amplitude inside {[16 : 30000]};}
+    constraint c_interval {interval_n inside {[1 : 6]};}
     constraint c_full_scale {
       full_scale dist {
         1 := 1,
@@ -192,6 +194,7 @@ package glj_interp_tb_pkg;
     int dll_writes_seen;
     int ctx_writes_seen;
     int track_chips_seen;
+    int intervals_seen;
     int distance_seen[4];
     int last_channel[3];
 
@@ -294,10 +297,10 @@ package glj_interp_tb_pkg;
     function void plan_run(TbChannel ch);
       ChannelRun run_plan;
       run_plan = new();
-      run_plan.min_length = (scenario == "track") ? 4000 : 600;
-      run_plan.max_length = (scenario == "track") ? 9000 : 4000;
+      run_plan.min_length = track_scenario() ? 4000 : 600;
+      run_plan.max_length = track_scenario() ? 9000 : 4000;
       run_plan.acquire_percent = allow_acquire ? 15 : 0;
-      run_plan.want_track = (scenario == "track") ||
+      run_plan.want_track = track_scenario() ||
           (scenario == "random" && $urandom_range(3, 0) == 0);
       run_plan.want_errors = (scenario == "tables");
       if (!run_plan.randomize()) $fatal(1, "run plan randomize failed");
@@ -311,6 +314,9 @@ package glj_interp_tb_pkg;
         run_plan.track_segment = -1;
         run_plan.constant_rate = 0;
       end
+      // Every run takes the phase's INTERVAL_N, except in the interval_n
+      // scenario, where each run has its own
+      if (scenario != "interval_n") run_plan.interval_n = phase.interval_n;
       ch.plan = run_plan;
       ch.active_plan = 1;
       ch.samples_left = run_plan.length;
@@ -330,6 +336,9 @@ package glj_interp_tb_pkg;
         cfg_queue.push_back(wr);
         wr.field = CFG_NCO_FREQ;
         wr.data  = $urandom();
+        cfg_queue.push_back(wr);
+        wr.field = CFG_INTERVAL_N;
+        wr.data  = 32'(run_plan.interval_n);
         cfg_queue.push_back(wr);
       end
       ch.state = CH_CONFIG;
@@ -615,6 +624,7 @@ package glj_interp_tb_pkg;
 
       chip_checks++;
       if (want.track) track_chips_seen++;
+      if (want.interval_last && want.seg_last) intervals_seen++;
       check_field(where, "seg_first", longint'(out.chip.seg_first), longint'(want.seg_first));
       check_field(where, "seg_mid", longint'(out.chip.seg_mid), longint'(want.seg_mid));
       check_field(where, "seg_last", longint'(out.chip.seg_last), longint'(want.seg_last));
@@ -810,7 +820,6 @@ package glj_interp_tb_pkg;
       vif.loop_cfg.dll_ki = 16'(phase.dll_ki);
       vif.loop_cfg.fll_kp_pullin = 16'($urandom());
       vif.loop_cfg.disc_gain = 16'($urandom());
-      model.interval_n = int'(phase.interval_n);
       model.dll_kp = int'(phase.dll_kp);
       model.dll_ki = int'(phase.dll_ki);
     endtask
@@ -830,6 +839,10 @@ package glj_interp_tb_pkg;
       repeat (DRAIN_CYCLES) step();
       pending.delete();
     endtask
+
+    function bit track_scenario();
+      return scenario inside {"track", "interval_n"};
+    endfunction
 
     task run_cycles(longint cycles);
       sending = 1;
@@ -880,6 +893,25 @@ package glj_interp_tb_pkg;
           drain();
         end
       end
+    endtask
+
+    // Runs of their own INTERVAL_N while the register is rewritten under
+    // them, 0 and values beyond the range included. The interval boundaries
+    // of every run must follow the value loaded at its start.
+    task scenario_interval_n();
+      int unsigned register_values[$] = '{0, 150, 1, 255, 7, 0, 2, 151, 3, 0};
+      allow_acquire   = 0;
+      active_channels = (num_channels < 4) ? num_channels : 4;
+      if (!phase.randomize()) $fatal(1, "phase randomize failed");
+      apply_phase();
+      foreach (register_values[index]) begin
+        run_cycles(16000);
+        vif.loop_cfg.interval_n = INTERVAL_W'(register_values[index]);
+      end
+      run_cycles(16000);
+      drain();
+      result.check(intervals_seen > 50, $sformatf(
+                   "only %0d intervals ended", intervals_seen));
     endtask
 
     // Noise-free pilot, DLL closed through the testbench discriminator. The
@@ -963,6 +995,7 @@ package glj_interp_tb_pkg;
       dll_writes_seen = 0;
       ctx_writes_seen = 0;
       track_chips_seen = 0;
+      intervals_seen = 0;
       distance_seen = '{default: 0};
       last_channel = '{default: -1};
       pattern_weights = '{6, 2, 1, 1, 1};
@@ -1015,6 +1048,9 @@ package glj_interp_tb_pkg;
           result.check(track_chips_seen > 20000, $sformatf(
                        "only %0d track chips checked", track_chips_seen));
         end
+        "interval_n": begin
+          scenario_interval_n();
+        end
         "bias": begin
           scenario_bias({8, 16, 32}, {10000, 4800, 2000});
         end
@@ -1030,6 +1066,7 @@ package glj_interp_tb_pkg;
       result.check(expected_dll_wr.size() == 0, "DLL writes still expected at the end");
       $display("%0d chips checked, %0d context writes, %0d DLL writes, %0d table errors",
                chip_checks, ctx_writes_seen, dll_writes_seen, table_errors_seen);
+      $display("%0d track intervals ended", intervals_seen);
       $display("largest E/P/L error %.3f LSB, largest error to tolerance %.3f", worst_error,
                worst_ratio);
       result.check(chip_checks > 2000, $sformatf("only %0d chips checked", chip_checks));

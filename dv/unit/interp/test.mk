@@ -6,7 +6,8 @@
 INTERP_DIR := dv/unit/interp
 INTERP_FILES := $(INTERP_DIR)/files.f $(INTERP_DIR)/tb_interp.sv
 
-TESTS += interp_random interp_runs interp_tables interp_track interp_bias interp_bias_narrow
+TESTS += interp_random interp_runs interp_tables interp_track interp_interval_n interp_bias
+TESTS += interp_bias_narrow
 TESTS += interp_nofll interp_macros interp_small interp_dll interp_dll_macros
 
 # ============================================================================
@@ -32,6 +33,12 @@ interp_track_TOP := tb_interp
 interp_track_FILES := $(INTERP_FILES)
 interp_track_SEED := 104
 interp_track_ARGS := +scenario=track
+
+# INTERVAL_N rewritten under running channels, each run with its own value
+interp_interval_n_TOP := tb_interp
+interp_interval_n_FILES := $(INTERP_FILES)
+interp_interval_n_SEED := 112
+interp_interval_n_ARGS := +scenario=interval_n
 
 # ============================================================================
 # Early-late bias on a noise-free pilot
