@@ -236,7 +236,8 @@ The rules below refine the interface where it leaves a choice.
      - Clears those pending causes, enabled or not
    * - Register field written with a value outside its documented range
        (INTERVAL_N, AGC_BLOCK_LOG2)
-     - Stored as written. INTERVAL_N is checked at START_AT.
+     - Stored as written. INTERVAL_N is checked by START_AT, START_ACQ and
+       re-acquisition, and a running channel keeps the value of its start.
 
 2.3 Channel states
 ------------------
@@ -358,37 +359,49 @@ in order. A STOP leaves the entry in place and marks it void, and a later
 start of the channel reuses it, so the queue cannot overflow. A handoff from
 ``glj_ctrl_acq`` goes ahead of the queue.
 
+INTERVAL_N is taken per run. On the clock on which a START_AT or START_ACQ
+is accepted, or a re-acquisition fires, the register's value is written into
+the channel's row of the loader's configuration table. That value was checked
+with the start, because no write can complete between the check and the
+start (section 2.3). The row keeps it through the queue, the retries and the
+handoff, and a later write of the register reaches only later starts.
+
 The loader reads its configuration table one clock ahead of the issue: the
 handoff channel from the clock before the offer, else the queue head, else
 the channel being queued on that clock. A start issues only on a row fetched
-on the clock before for its channel and not written on that clock, so a
-command accepted into an empty queue issues on the next clock. No read is
-issued from the issue until the NCO word has been written, so the read output
-holds the row through the field writes. The queue waits while a handoff is
+on the clock before for its channel and not written on that clock by a
+configuration write, so a command accepted into an empty queue issues on the
+next clock. The INTERVAL_N written on the clock of the fetch is not in the
+row yet, so it is forwarded from a register. No read is issued from the issue
+until the NCO word has been written, so the read output holds the row through
+the field writes. The queue waits while a handoff is
 on offer, also on the clock on which the handoff of a stopped channel is
 withdrawn, so the configuration select does not depend on the liveness
 check. The loader serves one channel at a time. For START_AT:
 
-1. The request to ``glj_jump`` is built from the control copy, with the first
+1. On the issue clock, where the configuration port is free, the run's
+   INTERVAL_N is written on ``o_cfg_wr`` as CFG_INTERVAL_N.
+2. The request to ``glj_jump`` is built from the control copy, with the first
    chip c_1 = CH_START_CHIP + (CH_START_FRAC != 0), and zero when that equals
    CH_PERIOD.
-2. While the jump runs, the whole pipeline copy of the channel is written on
-   ``o_cfg_wr``, one field per clock: CFG_POLY_I, CFG_POLY_Q, CFG_SEED_I,
-   CFG_SEED_Q, CFG_DEGREE, CFG_SPACING, CFG_PERIOD, CFG_NCO_FREQ,
+3. While the jump runs, the other configuration fields of the channel are
+   written on ``o_cfg_wr``, one field per clock: CFG_POLY_I, CFG_POLY_Q,
+   CFG_SEED_I, CFG_SEED_Q, CFG_DEGREE, CFG_SPACING, CFG_PERIOD, CFG_NCO_FREQ,
    CFG_START_CHIP (c_1) and CFG_START_OFFSET, which is zero for a zero
    fraction and (65536 - CH_START_FRAC) shifted left by 9 otherwise.
-3. The response with the channel's generation gives CFG_START_LFSR_I and
+4. The response with the channel's generation gives CFG_START_LFSR_I and
    CFG_START_LFSR_Q.
-4. The arm {channel, generation, RUN_TRACK, CH_START_INDEX} follows the last
+5. The arm {channel, generation, RUN_TRACK, CH_START_INDEX} follows the last
    field by one clock.
 
 An acquisition start needs no jump, because the LFSR states of chip 0 are
-the seeds. The loader writes the same ten fields with CFG_START_CHIP and
-CFG_START_OFFSET zero, then the seeds as CFG_START_LFSR_I and
-CFG_START_LFSR_Q, and arms {channel, generation, RUN_ACQ, next sample}. A
+the seeds. The loader writes CFG_INTERVAL_N and the same ten fields with
+CFG_START_CHIP and CFG_START_OFFSET zero, then the seeds as CFG_START_LFSR_I
+and CFG_START_LFSR_Q, and arms {channel, generation, RUN_ACQ, next sample}. A
 handoff runs the START_AT sequence with the index, chip and fraction of the
 handoff in place of CH_START_INDEX, CH_START_CHIP and CH_START_FRAC. It
-rewrites the configuration fields with the values they already hold.
+rewrites the configuration fields, CFG_INTERVAL_N included, with the values
+they already hold.
 
 Configuration registers are written to the control copy only. The pipeline
 copy is loaded in full by every start, so the units' copies need no reset
@@ -583,10 +596,12 @@ tiles in both builds.
      - 16
      - 1
    * - ``glj_ctrl_load.u_cfg_table``
-     - APB configuration write
+     - APB configuration write, and INTERVAL_N on an accepted start or a
+       re-acquisition
      - Loader, clock before the issue, held to the NCO word
-     - Every field of ``glj_ctrl_ch_cfg_t``
-     - 254
+     - Every field of ``glj_ctrl_ch_cfg_t`` and the run's INTERVAL_N
+       (``glj_ctrl_load_row_t``)
+     - 262
      - 6
    * - ``glj_ctrl_acq.u_cfg_table``
      - APB configuration write
@@ -623,7 +638,8 @@ The hazards between a write and a read of one row are handled as follows.
    * - Gain table
      - The read returns the old gain (interface section 9.2)
    * - Loader configuration table
-     - The fetch is discarded and repeated, and the issue waits one clock
+     - A configuration write discards the fetch, which is repeated, and the
+       issue waits one clock. The INTERVAL_N of a start is forwarded.
    * - Acquisition configuration table
      - The fetch is discarded and repeated
    * - Acquisition state table
@@ -691,8 +707,10 @@ written from the interface and run with assertions on.
        configuration and window and malformed command, the START_AT sequence
        against a GF(2) jump model (request, every pipeline field, arm),
        pull-in, track and lock loss with record contents, STOP at each step of
-       a run, start refusal, pull-in limit, queue order, record FIFO overflow
-       with drop counting, interrupt masking and clear against a new event,
+       a run, start refusal, pull-in limit, queue order with a new INTERVAL_N
+       before every command and 0 after the last (each arm must carry the
+       value written before its own command), record FIFO overflow with drop
+       counting, interrupt masking and clear against a new event,
        reset in a run. Every access checks its wait states against interface
        section 9.2, and a gain word is written one clock before, on and one
        clock after the setup clock of a CH_AGC_GAIN read. Reports of the
@@ -715,7 +733,9 @@ written from the interface and run with assertions on.
        clocks after the started event (started record optional, nothing of
        the run after the stopped record, no search left, a later START_ACQ
        searched), sixteen quick restarts with stale results of every
-       generation, a refused handoff.
+       generation, a refused handoff. Every acquisition start and
+       re-acquisition must load the INTERVAL_N of its start, and every handoff
+       must load it again after the register was written 0 during the search.
    * - ``ctrl_acq0``
      - The same test in the build without acquisition, where START_ACQ is
        refused and the acquisition phases are left out.

@@ -534,6 +534,7 @@ module glj_ctrl
       .i_rst_n         (i_rst_n),
       .i_start_valid   (load_start_valid),
       .i_start_ch      (load_start_ch),
+      .i_interval_n    (interval_n),
       .i_acquiring     (acquiring),
       .i_handoff_offer (handoff_offer),
       .i_handoff_early (handoff_early),

@@ -5,31 +5,33 @@
 
 module glj_ctrl_load
   import glj_pkg::*;
+  import glj_reg_pkg::*;
   import glj_ctrl_pkg::*;
 #(
     parameter int NUM_CHANNELS = 32
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_start_valid,
-    input  logic              [        CH_W-1:0] i_start_ch,
-    input  logic              [NUM_CHANNELS-1:0] i_acquiring,
-    input  logic                                 i_handoff_offer,
-    input  logic                                 i_handoff_early,
-    input  logic                                 i_handoff_valid,
-    input  glj_ctrl_handoff_t                    i_handoff,
-    output logic                                 o_handoff_taken,
-    input  logic              [       GEN_W-1:0] i_gen           [NUM_CHANNELS],
-    input  logic              [NUM_CHANNELS-1:0] i_starting,
-    input  logic              [NUM_CHANNELS-1:0] i_stop_pending,
-    input  glj_ctrl_cfg_wr_t                     i_cfg_wr,
-    output logic                                 o_jump_req_valid,
-    input  logic                                 i_jump_req_ready,
-    output glj_jump_req_t                        o_jump_req,
-    input  logic                                 i_jump_rsp_valid,
-    input  glj_jump_rsp_t                        i_jump_rsp,
-    output glj_cfg_wr_t                          o_cfg_wr,
-    output glj_arm_t                             o_arm
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_start_valid,
+    input  logic              [              CH_W-1:0] i_start_ch,
+    input  logic              [INTERVAL_N_VALUE_W-1:0] i_interval_n,
+    input  logic              [      NUM_CHANNELS-1:0] i_acquiring,
+    input  logic                                       i_handoff_offer,
+    input  logic                                       i_handoff_early,
+    input  logic                                       i_handoff_valid,
+    input  glj_ctrl_handoff_t                          i_handoff,
+    output logic                                       o_handoff_taken,
+    input  logic              [             GEN_W-1:0] i_gen           [NUM_CHANNELS],
+    input  logic              [      NUM_CHANNELS-1:0] i_starting,
+    input  logic              [      NUM_CHANNELS-1:0] i_stop_pending,
+    input  glj_ctrl_cfg_wr_t                           i_cfg_wr,
+    output logic                                       o_jump_req_valid,
+    input  logic                                       i_jump_req_ready,
+    output glj_jump_req_t                              o_jump_req,
+    input  logic                                       i_jump_rsp_valid,
+    input  glj_jump_rsp_t                              i_jump_rsp,
+    output glj_cfg_wr_t                                o_cfg_wr,
+    output glj_arm_t                                   o_arm
 );
 
   localparam int QUEUE_COUNT_W = $clog2(NUM_CHANNELS + 1);
@@ -119,12 +121,20 @@ module glj_ctrl_load
   // its channel and not written on that clock. The read output then holds
   // the row through the field writes, so no read is issued until the last
   // field that needs it.
-  glj_ctrl_ch_cfg_t            cfg;
-  logic                        fetch_en;
-  logic             [CH_W-1:0] fetch_ch;
-  logic                        fetch_ok_r;
-  logic             [CH_W-1:0] fetch_ch_r;
-  logic                        fetch_hit;
+  glj_ctrl_load_row_t                          row;
+  glj_ctrl_ch_cfg_t                            cfg;
+  logic                                        fetch_en;
+  logic               [              CH_W-1:0] fetch_ch;
+  logic                                        fetch_ok_r;
+  logic               [              CH_W-1:0] fetch_ch_r;
+  logic                                        fetch_hit;
+  logic                                        run_hit;
+  logic                                        run_hit_r;
+  logic               [INTERVAL_N_VALUE_W-1:0] run_interval_n_r;
+  logic               [INTERVAL_N_VALUE_W-1:0] fetched_interval_n;
+  logic                                        table_write;
+  glj_ctrl_load_row_t                          table_data;
+  glj_ctrl_load_row_t                          table_mask;
 
   always_comb begin
     if (i_handoff_offer || i_handoff_early) begin
@@ -157,19 +167,57 @@ module glj_ctrl_load
     end
   end
 
+  // Configuration writes and the run's INTERVAL_N share the write port. They
+  // never meet, because both complete an APB write and a re-acquisition is
+  // decided only on a clock without one.
+  assign table_write = i_cfg_wr.valid || i_start_valid;
+
+  always_comb begin
+    table_data = '{cfg: i_cfg_wr.data, interval_n: i_interval_n};
+    table_mask = '0;
+    if (i_start_valid) begin
+      table_mask.interval_n = '1;
+    end else begin
+      table_mask.cfg = i_cfg_wr.mask;
+    end
+  end
+
   glj_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
-      .WIDTH($bits(glj_ctrl_ch_cfg_t))
+      .WIDTH($bits(glj_ctrl_load_row_t))
   ) u_cfg_table (
       .i_clk    (i_clk),
-      .i_wr_en  (i_cfg_wr.valid),
-      .i_wr_addr(ROW_W'(i_cfg_wr.ch)),
-      .i_wr_data(i_cfg_wr.data),
-      .i_wr_mask(i_cfg_wr.mask),
+      .i_wr_en  (table_write),
+      .i_wr_addr(ROW_W'(i_start_valid ? i_start_ch : i_cfg_wr.ch)),
+      .i_wr_data(table_data),
+      .i_wr_mask(table_mask),
       .i_rd_en  (fetch_en),
       .i_rd_addr(ROW_W'(fetch_ch)),
-      .o_rd_data(cfg)
+      .o_rd_data(row)
   );
+
+  assign cfg = row.cfg;
+
+  // A start accepted on the clock of its own fetch is not in the row yet, so
+  // its INTERVAL_N is forwarded. This keeps a start into an empty queue from
+  // waiting a clock.
+  assign run_hit = i_start_valid && (i_start_ch == fetch_ch);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_hit_r <= 1'b0;
+    end else if (fetch_en) begin
+      run_hit_r <= run_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_en) begin
+      run_interval_n_r <= i_interval_n;
+    end
+  end
+
+  assign fetched_interval_n = run_hit_r ? run_interval_n_r : row.interval_n;
 
   // ==========================================================================
   // Jump request and response
@@ -337,12 +385,19 @@ module glj_ctrl_load
   glj_arm_t    arm_r;
   logic        arm_nxt;
 
+  // The run's INTERVAL_N goes out on the issue clock, where the port is free,
+  // so the sequence keeps its length.
   always_comb begin
     cfg_wr_nxt       = '0;
     cfg_wr_nxt.ch    = load_ch_r;
     cfg_wr_nxt.field = CFG_POLY_I;
 
-    if (load_live) begin
+    if (issue) begin
+      cfg_wr_nxt.valid = 1'b1;
+      cfg_wr_nxt.ch    = issue_ch;
+      cfg_wr_nxt.field = CFG_INTERVAL_N;
+      cfg_wr_nxt.data  = 32'(fetched_interval_n);
+    end else if (load_live) begin
       case (state_r)
         LOAD_CONFIG: begin
           cfg_wr_nxt.valid = 1'b1;
@@ -471,7 +526,16 @@ module glj_ctrl_load
   // output stays the row of the load
   a_load_row_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((state_r != LOAD_IDLE) && load_live) |-> !(i_cfg_wr.valid && (i_cfg_wr.ch == load_ch_r)));
+      ((state_r != LOAD_IDLE) && load_live) |-> !(i_cfg_wr.valid && (i_cfg_wr.ch == load_ch_r)) &&
+      !(i_start_valid && (i_start_ch == load_ch_r)));
+
+  a_one_table_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_cfg_wr.valid && i_start_valid));
+
+  a_run_interval_n_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start_valid |-> ((i_interval_n >= INTERVAL_N_VALUE_W'(INTERVAL_N_MIN)) &&
+                         (i_interval_n <= INTERVAL_N_VALUE_W'(INTERVAL_N_MAX))));
 
   a_issue_on_fetched_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (fetch_ok_r && (fetch_ch_r ==
@@ -483,6 +547,9 @@ module glj_ctrl_load
 
   c_fetch_meets_write :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) fetch_en && fetch_hit);
+
+  c_fetch_meets_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fetch_en && run_hit);
 
   c_fetch_ahead_of_handoff :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) handoff_issue && $past(i_handoff_early));

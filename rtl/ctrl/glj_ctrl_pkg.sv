@@ -55,6 +55,13 @@ package glj_ctrl_pkg;
     glj_ctrl_ch_cfg_t mask;
   } glj_ctrl_cfg_wr_t;
 
+  // Row of the loader's table: the control copy and the INTERVAL_N of the
+  // channel's run, taken when the start is accepted or decided
+  typedef struct packed {
+    glj_ctrl_ch_cfg_t              cfg;
+    logic [INTERVAL_N_VALUE_W-1:0] interval_n;
+  } glj_ctrl_load_row_t;
+
   // Fields of the acquisition command and of the re-acquisition check
   typedef struct packed {
     logic [LFSR_W-1:0]       poly_i;

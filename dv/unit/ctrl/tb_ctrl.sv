@@ -16,7 +16,7 @@ module tb_ctrl #(
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int MIN_CHECKS = 2000;
   localparam int ARM_TIMEOUT = 400;
-  localparam int FIELDS = 12;
+  localparam int FIELDS = 13;
   localparam int RECORD_FIFO_WORDS = 64;
 
   // ==========================================================================
@@ -199,6 +199,10 @@ module tb_ctrl #(
   int unsigned model_state[NUM_CHANNELS];
   int unsigned model_gen  [NUM_CHANNELS];
 
+  // INTERVAL_N as written, and the value each channel's run took
+  int unsigned reg_interval_n;
+  int unsigned run_interval_n [NUM_CHANNELS];
+
   // ==========================================================================
   // APB master
   // ==========================================================================
@@ -263,6 +267,9 @@ module tb_ctrl #(
     apb(1'b1, addr, data, 4'hF, rdata, err);
     result.check(err == expect_error, $sformatf(
                  "write %h to %h: pslverr %0b, expected %0b", data, addr, err, expect_error));
+    if (addr == INTERVAL_N && !err) begin
+      reg_interval_n = data & 32'hFF;
+    end
   endtask
 
   task automatic read_reg(input int addr, output int unsigned data, input bit expect_error = 1'b0);
@@ -298,7 +305,21 @@ module tb_ctrl #(
 
   task automatic command(int ch, int cmd, bit expect_error = 1'b0);
     write_reg(ch_addr(ch, CH_COMMAND), cmd, expect_error);
+    if (!expect_error && (cmd == CMD_START_AT || cmd == CMD_START_ACQ)) begin
+      run_interval_n[ch] = reg_interval_n;
+    end
   endtask
+
+  // The pipeline copy holds the INTERVAL_N the run took at its start
+  function automatic void check_run_interval_n(int ch, string where);
+    result.check(pipe_cfg[ch][CFG_INTERVAL_N] == run_interval_n[ch], $sformatf(
+                 "channel %0d %s: INTERVAL_N %0d loaded, the run took %0d",
+                 ch,
+                 where,
+                 pipe_cfg[ch][CFG_INTERVAL_N],
+                 run_interval_n[ch]
+                 ));
+  endfunction
 
   task automatic program_channel(int ch, ChannelConfig cfg);
     write_reg(ch_addr(ch, CH_POLY_I), cfg.poly_i);
@@ -659,6 +680,7 @@ module tb_ctrl #(
         state_i,
         state_q
         ));
+    check_run_interval_n(ch, "START_AT");
 
     armed_with = arm_log[arm_log.size()-1];
     result.check(
@@ -1142,12 +1164,20 @@ module tb_ctrl #(
       void'(cfg.randomize());
       program_channel(order[slot], cfg);
     end
+    // Each start takes the INTERVAL_N written before its command, while the
+    // queue is still loading the starts ahead of it
     foreach (order[slot]) begin
+      write_reg(INTERVAL_N, 1 + (37 * slot) % 150);
       command(order[slot], CMD_START_AT);
       model_gen[order[slot]]++;
       model_state[order[slot]] = ST_STARTING;
     end
+    write_reg(INTERVAL_N, 0);
     repeat (NUM_CHANNELS * 70 + 100) @(negedge clk);
+    foreach (order[slot]) begin
+      check_run_interval_n(order[slot], "queued");
+    end
+    write_reg(INTERVAL_N, 150);
     result.check(jump_log.size() == jumps_before + NUM_CHANNELS, $sformatf(
                  "queue: %0d jumps for %0d starts", jump_log.size() - jumps_before, NUM_CHANNELS));
     foreach (order[slot]) begin
@@ -1419,6 +1449,7 @@ module tb_ctrl #(
       model_gen[ch]   = 0;
       gain[ch]        = '0;
     end
+    reg_interval_n = 150;
     expected.delete();
     received.delete();
   endtask
@@ -1455,10 +1486,12 @@ module tb_ctrl #(
     acq_setpoint = 4818;
     acq_threshold = 32'h2940;
     acq_timeout = 32'hFFFF;
+    reg_interval_n = 150;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       model_state[ch] = ST_IDLE;
       model_gen[ch] = 0;
       pipe_written[ch] = 0;
+      run_interval_n[ch] = 0;
     end
     drive_status_inputs();
     global_regs(globals, NUM_CHANNELS, ACQ_EN, 1'b1);

@@ -240,6 +240,8 @@ task automatic acq_start(int ch, ChannelConfig cfg, int unsigned s_start,
     command(ch, CMD_START_ACQ);
     model_gen[ch]++;
     model_state[ch] = ST_ACQUIRE;
+  end else begin
+    run_interval_n[ch] = reg_interval_n;
   end
   wait_clocks_until_arm(ch, arms_before, armed);
   result.check(armed, $sformatf("channel %0d: acquisition never armed", ch));
@@ -264,6 +266,7 @@ task automatic acq_start(int ch, ChannelConfig cfg, int unsigned s_start,
                  pipe_cfg[ch][CFG_START_LFSR_I] == cfg.seed_i &&
                  pipe_cfg[ch][CFG_START_LFSR_Q] == cfg.seed_q,
       $sformatf("channel %0d: acquisition does not start at code phase 0", ch));
+  check_run_interval_n(ch, automatic_start ? "re-acquisition" : "START_ACQ");
   check_status(ch, "acquisition armed");
   send_start_event(ch, model_gen[ch], 1'b0, s_start);
   expected.push_back(event_record(ch, model_gen[ch], EV_STARTED, s_start, 0));
@@ -397,6 +400,7 @@ task automatic expect_handoff(int ch, ChannelConfig cfg, glj_acq_result_t value,
       pipe_cfg[ch][CFG_START_LFSR_I] == 32'(state_i) &&
                  pipe_cfg[ch][CFG_START_LFSR_Q] == 32'(state_q),
       $sformatf("channel %0d: handoff LFSR states", ch));
+  check_run_interval_n(ch, "handoff");
   armed_with = last_arm(ch);
   result.check(
       armed_with.gen == GEN_W'(model_gen[ch]) && armed_with.run == RUN_TRACK &&
@@ -416,6 +420,7 @@ task automatic acq_detect(int ch, ChannelConfig cfg, int unsigned s_start, int u
   int arms_before;
   int jumps_before;
   int unsigned start_index;
+  int unsigned saved_interval_n;
 
   plan = make_plan(1'b1, 1'b0, $urandom_range(300, 10));
   plan.s0_delta = s0_delta;
@@ -424,16 +429,23 @@ task automatic acq_detect(int ch, ChannelConfig cfg, int unsigned s_start, int u
   from = acq_model.log.size();
   sent_before = acq_model.sent.size();
   acq_start(ch, cfg, s_start);
+
+  // The handoff loads the run's INTERVAL_N again, not the register's
+  saved_interval_n = reg_interval_n;
+  pipe_cfg[ch][CFG_INTERVAL_N] = '1;
+  write_reg(INTERVAL_N, 0);
   expect_command(ch, cfg, s_start, from);
   arms_before  = arm_log.size();
   jumps_before = jump_log.size();
   wait_result(ch, sent_before, value, found);
   if (!found) begin
+    write_reg(INTERVAL_N, saved_interval_n);
     return;
   end
   expected.push_back(acq_record(outcome_of(value, 0)));
   model_state[ch] = ST_STARTING;
   expect_handoff(ch, cfg, value, arms_before, jumps_before, start_index);
+  write_reg(INTERVAL_N, saved_interval_n);
   send_start_event(ch, model_gen[ch], 1'b0, start_index);
   expected.push_back(event_record(ch, model_gen[ch], EV_STARTED, start_index, 0));
   model_state[ch] = ST_PULLIN;
