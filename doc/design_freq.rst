@@ -62,12 +62,12 @@ The ports are listed below. Types are those of glj_pkg.
    * - ``i_cfg_wr``
      - in
      - glj_cfg_wr_t
-     - Configuration broadcast, CFG_PERIOD and CFG_NCO_FREQ are kept
+     - Configuration broadcast, CFG_PERIOD, CFG_NCO_FREQ and CFG_INTERVAL_N
+       are kept
    * - ``i_loop_cfg``
      - in
      - glj_loop_cfg_t
-     - INTERVAL_N, FLL gains, DISC_GAIN, lock and FLL lock thresholds,
-       LOCK_MAX
+     - FLL gains, DISC_GAIN, lock and FLL lock thresholds, LOCK_MAX
    * - ``i_gen``
      - in
      - 4 bits per channel
@@ -275,6 +275,14 @@ The context fields are listed below.
 The sums restart on the first segment of every interval and on every pull-in
 segment. Lock count, FLL lock flag, FLL hold and the run bookkeeping are kept
 in the segment state table of section 5.
+
+The interval's first and last segments are marked by glj_interp
+(``seg_in_interval`` and ``interval_last``). The middle segment m = floor(N/2),
+whose time and code index become ``t_mid`` and ``c_mid``, is found with the
+INTERVAL_N of the channel's run, N, from the interval length table of section
+5. The INTERVAL_N register is not used, so a write reaches only runs started
+after it. The assertion ``a_interval_last_matches_n`` checks on every live
+segment that ends an interval that it is segment N - 1.
 
 2.4 Unwrap
 ----------
@@ -498,6 +506,11 @@ of section 2.3 for completeness.
      - Filter stage 4, the same write as the FLL state
      - Issued on every clock of the finaliser's modulo step, used in its
        code phase step
+   * - Interval length (``glj_freq_segment``)
+     - INTERVAL_N of the run (8)
+     - 8
+     - ``i_cfg_wr``, CFG_INTERVAL_N
+     - Issued with the segment, used on stage 1
    * - Configuration (``glj_finalise``)
      - ``CH_PERIOD`` (25), ``CH_NCO_FREQ`` (32)
      - 57
@@ -549,6 +562,10 @@ only at distance 1 or more.
    * - Correction
      - Filter write on the read clock
      - Forwarded from the write data
+   * - Interval length
+     - ``i_cfg_wr`` on the read clock
+     - Only a stale segment can meet it, because a start loads the row before
+       its arm, so no forwarding (``a_interval_row_stable``)
    * - Configuration
      - ``i_cfg_wr`` on the read clock
      - Forwarded field by field
@@ -568,7 +585,8 @@ is clear is an assertion failure.
 
 Every other row is written before it can be read. The first FLL request of
 a run clears the filter, and the start sequence of ``glj_ctrl`` writes
-``CH_PERIOD`` and ``CH_NCO_FREQ`` before the channel produces a segment.
+``CH_PERIOD``, ``CH_NCO_FREQ`` and INTERVAL_N before the channel produces a
+segment.
 The remaining reset state is the generation input, the sequencer and the
 valid bits of the pipelines.
 
@@ -678,7 +696,10 @@ The tests are listed below, with their results for the seeds in
        magnitude within 1 LSB of the exact values
    * - freq_exact
      - 8 staggered channels, exact angles, N = 7, nearly half a turn per
-       segment on channel 0, a channel across the index wrap
+       segment on channel 0, a channel across the index wrap. In this and
+       every other ``tb_freq`` test the run's N is loaded through
+       CFG_INTERVAL_N and the INTERVAL_N input of ``i_loop_cfg`` is rewritten
+       every 3,000 clocks with 0, 150, 1, 255 and 3
      - Pass, frequency within 0.8 LSB
    * - freq_noise
      - 32 channels in bursts on consecutive clocks, noise, fades, N = 150,

@@ -65,6 +65,7 @@ module glj_freq
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_gen            (i_gen),
+      .i_cfg_wr         (i_cfg_wr),
       .i_loop_cfg       (i_loop_cfg),
       .i_measured_valid (measured_valid),
       .i_measured       (measured),

@@ -13,6 +13,7 @@ module glj_freq_segment
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  logic                  [GEN_W-1:0] i_gen            [NUM_CHANNELS],
+    input  glj_cfg_wr_t                       i_cfg_wr,
     input  glj_loop_cfg_t                     i_loop_cfg,
     input  logic                              i_measured_valid,
     input  glj_freq_measured_t                i_measured,
@@ -90,6 +91,32 @@ module glj_freq_segment
   );
 
   // ==========================================================================
+  // Interval length table
+  // ==========================================================================
+
+  // The run's INTERVAL_N, loaded by the start. Only stale segments can meet a
+  // write of their own row, because a start loads it before its arm.
+  logic                  interval_write;
+  logic [INTERVAL_W-1:0] interval_n;
+
+  assign interval_write = i_cfg_wr.valid && (i_cfg_wr.field == CFG_INTERVAL_N) &&
+      (32'(i_cfg_wr.ch) < NUM_CHANNELS);
+
+  glj_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(INTERVAL_W)
+  ) u_interval_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (interval_write),
+      .i_wr_addr(ADDR_W'(i_cfg_wr.ch)),
+      .i_wr_data(i_cfg_wr.data[INTERVAL_W-1:0]),
+      .i_wr_mask('1),
+      .i_rd_en  (i_measured_valid),
+      .i_rd_addr(ADDR_W'(i_measured.meta.ch)),
+      .o_rd_data(interval_n)
+  );
+
+  // ==========================================================================
   // Stage 1: tracker prediction, lock count, FLL error
   // ==========================================================================
 
@@ -140,7 +167,7 @@ module glj_freq_segment
 
   assign track = (s1_r.meta.loop_mode == LOOP_TRACK);
   assign sums_first = !track || (s1_r.meta.seg_in_interval == '0);
-  assign mid_segment = (s1_r.meta.seg_in_interval == (i_loop_cfg.interval_n >> 1));
+  assign mid_segment = (s1_r.meta.seg_in_interval == (interval_n >> 1));
 
   // The run start clears the sum rather than its operands, so the state
   // table read does not sit in front of the 48-bit adder
@@ -616,9 +643,10 @@ module glj_freq_segment
   assign o_snapshot_valid = s7_valid_r && (s7_tag_r.loop_mode == LOOP_TRACK) && s7_tag_r.interval_last;
 
   logic unused_fields;
-  assign unused_fields = ^{i_loop_cfg.dll_kp, i_loop_cfg.dll_ki, i_loop_cfg.fll_kp_pullin,
-                           i_loop_cfg.fll_ki_pullin, i_loop_cfg.fll_kp_track,
-                           i_loop_cfg.fll_ki_track, i_loop_cfg.disc_gain, i_track_note.seg_unit,
+  assign unused_fields = ^{i_loop_cfg.interval_n, i_cfg_wr.data, i_loop_cfg.dll_kp,
+                           i_loop_cfg.dll_ki, i_loop_cfg.fll_kp_pullin, i_loop_cfg.fll_ki_pullin,
+                           i_loop_cfg.fll_kp_track, i_loop_cfg.fll_ki_track, i_loop_cfg.disc_gain,
+                           i_track_note.seg_unit,
                            phi_full[TRACK_FRAC_W-UPHASE_FRAC_W-1:0], s7_tag_r.sums_first,
                            write_ch};
 
@@ -654,8 +682,14 @@ module glj_freq_segment
 
   a_interval_last_matches_n :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s1_valid_r && track && s1_r.meta.interval_last) |->
-      (s1_r.meta.seg_in_interval + 1'b1 == i_loop_cfg.interval_n));
+      (s1_valid_r && track && s1_r.meta.interval_last &&
+       (s1_r.meta.gen == i_gen[CH_ADDR_W'(s1_ch)])) |->
+      (s1_r.meta.seg_in_interval + 1'b1 == interval_n));
+
+  a_interval_row_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_measured_valid && interval_write && (i_cfg_wr.ch == i_measured.meta.ch)) |->
+      (i_measured.meta.gen != i_gen[CH_ADDR_W'(i_measured.meta.ch)]));
 
   a_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

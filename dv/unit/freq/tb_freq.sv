@@ -707,6 +707,22 @@ module tb_freq #(
     return pick;
   endfunction
 
+  // The INTERVAL_N register is rewritten under the running channels, 0 and
+  // values beyond the range included. Every run keeps the value its start
+  // loaded.
+  initial begin
+    int unsigned register_values[6] = '{0, 150, 1, 255, 3, 0};
+    int unsigned write_count;
+    write_count = 0;
+    forever begin
+      repeat (3000) @(negedge clk);
+      if (scenario != null) begin
+        loop_cfg.interval_n = INTERVAL_W'(register_values[write_count%6]);
+        write_count++;
+      end
+    end
+  end
+
   function automatic int interval_length(string name);
     case (name)
       "freq_exact": return 7;
@@ -795,6 +811,13 @@ module tb_freq #(
         };
         @(negedge clk);
         cfg_wr = '{valid: 1'b1, ch: CH_W'(ch), field: CFG_NCO_FREQ, data: sources[ch].nco_freq};
+        @(negedge clk);
+        cfg_wr = '{
+            valid: 1'b1,
+            ch: CH_W'(ch),
+            field: CFG_INTERVAL_N,
+            data: 32'(loop.interval_n)
+        };
         @(negedge clk);
       end
       cfg_wr = '0;

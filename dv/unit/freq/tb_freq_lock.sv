@@ -41,6 +41,7 @@ module tb_freq_lock;
   // ==========================================================================
 
   logic                  [GEN_W-1:0] gen            [NUM_CHANNELS];
+  glj_cfg_wr_t                       cfg_wr;
   glj_loop_cfg_t                     loop_cfg;
   logic                              measured_valid;
   glj_freq_measured_t                measured;
@@ -62,6 +63,7 @@ module tb_freq_lock;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_gen            (gen),
+      .i_cfg_wr         (cfg_wr),
       .i_loop_cfg       (loop_cfg),
       .i_measured_valid (measured_valid),
       .i_measured       (measured),
@@ -453,7 +455,7 @@ module tb_freq_lock;
     last_drive_flag              = -100;
 
     loop_cfg                     = '0;
-    loop_cfg.interval_n          = INTERVAL_W'(INTERVAL_N);
+    loop_cfg.interval_n          = '0;
     loop_cfg.fll_kp_pullin       = 16'd1000;
     loop_cfg.fll_ki_pullin       = 16'd100;
     loop_cfg.disc_gain           = 16'd4096;
@@ -468,8 +470,16 @@ module tb_freq_lock;
     lock_ch                      = '0;
     lock_flag                    = 1'b0;
 
+    cfg_wr                       = '0;
+
+    // The run's INTERVAL_N, as the start loads it
     repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      cfg_wr <= '{valid: 1'b1, ch: CH_W'(ch), field: CFG_INTERVAL_N, data: 32'(INTERVAL_N)};
+      @(posedge clk);
+    end
+    cfg_wr <= '0;
+    rst_n  <= 1'b1;
     @(posedge clk);
     drive_cycle = RESET_CYCLES + 1;
 
