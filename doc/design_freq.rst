@@ -278,11 +278,11 @@ in the segment state table of section 5.
 
 The interval's first and last segments are marked by glj_interp
 (``seg_in_interval`` and ``interval_last``). The middle segment m = floor(N/2),
-whose time and code index become ``t_mid`` and ``c_mid``, is found with the
-INTERVAL_N of the channel's run, N, from the interval length table of section
-5. The INTERVAL_N register is not used, so a write reaches only runs started
-after it. The assertion ``a_interval_last_matches_n`` checks on every live
-segment that ends an interval that it is segment N - 1.
+whose time and code index become ``t_mid`` and ``c_mid``, is found with N, the
+INTERVAL_N of the channel's run, read from the interval length table (section
+5.1). The INTERVAL_N register is not used, so a write reaches only runs
+started after it. The assertion ``a_interval_last_matches_n`` checks that
+every live segment that ends an interval is segment N - 1.
 
 2.4 Unwrap
 ----------
