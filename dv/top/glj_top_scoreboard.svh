@@ -165,6 +165,10 @@ class glj_top_scoreboard;
   real worst_mag;
   real worst_gain;
 
+  // Closer code phase bound of a test of the coherent residual, zero when
+  // only the record tolerance applies
+  real tight_phase;
+
   // Set while records are tried against several expectations
   bit probing;
 
@@ -199,6 +203,7 @@ class glj_top_scoreboard;
     arms_resolved = 0;
     word_matched = 0;
     word_late = 0;
+    tight_phase = 0.0;
     foreach (track_per_ch[ch]) track_per_ch[ch] = 0;
     foreach (acq_per_ch[ch]) acq_per_ch[ch] = 0;
     acq_matched = 0;
@@ -292,6 +297,7 @@ class glj_top_scoreboard;
     distance  = circular_distance(phase_got, phase_exp, real'(exp.period));
     if (!probing && distance > worst_phase) worst_phase = distance;
     if (distance > PHASE_TOLERANCE) diff = {diff, " code phase"};
+    if (tight_phase > 0.0 && distance > tight_phase) diff = {diff, " code phase (tight)"};
     return diff;
   endfunction
 
@@ -341,8 +347,8 @@ class glj_top_scoreboard;
   endfunction
 
   // A stopped run may lose the records it had not written yet
-  function int unsigned stop_window();
-    return (model.loop_cfg().interval_n + 2) * SEGMENT_CHIPS * 2;
+  function int unsigned stop_window(int ch);
+    return (model.chan[ch].loop.interval_n + 2) * SEGMENT_CHIPS * 2;
   endfunction
 
   function void record(logic [127:0] words[$], int unsigned index_now);
@@ -408,7 +414,7 @@ class glj_top_scoreboard;
       stop_made = model.chan[ch].records[stop_pos].made_at;
       for (int k = 0; k < stop_pos; k++) begin
         exp = model.chan[ch].records.pop_front();
-        if (exp.made_at + stop_window() < stop_made) begin
+        if (exp.made_at + stop_window(ch) < stop_made) begin
           fail($sformatf("ch %0d: missing %s before the stop", ch, exp.describe()));
         end
         stale_dropped++;
