@@ -26,6 +26,16 @@ are low. The first clock edge with ``i_rst_n`` high may carry a sample, an
 APB access and an output transfer. After reset every channel is idle, every
 sample index is zero and every register holds its reset value.
 
+The block can be reset alone, without the sample source, the channelizer or
+the record consumer. A record whose first words have left ``m_axis_rec`` when
+``i_rst_n`` falls is cut without TLAST, and the next word presented is the
+first word of a new record. An APB access whose setup clock fell in reset,
+with PSEL, PENABLE, PWRITE, PADDR and PWDATA held through and after the reset,
+is answered on its first access clock after reset with PREADY high, PSLVERR
+high and, for a read, PRDATA zero. It has no effect. This holds for reads and
+writes to every address. An access set up on the first clock after reset is
+an ordinary access.
+
 Per-channel configuration and loop state is held in register-file RAMs
 whose content is unknown after reset. Only the per-channel state in the
 following table is reset. A RAM row is used only after a start or a write
@@ -164,8 +174,8 @@ The ports are listed in the following table.
      - 1
      - Level interrupt, OR of enabled pending causes
 
-Both output streams follow AXI4-Stream: a word that is presented is held
-unchanged until it is accepted.
+Both output streams follow AXI4-Stream. A word that is presented is held
+unchanged until it is accepted or the block is reset.
 
 3. Sample stream and sample index
 =================================
@@ -281,10 +291,15 @@ decided modulo 2^32 on every sample of the channel while the start is armed:
 the sample with index n refuses the start when (S - n) mod 2^32 >= 2^31,
 starts the channel when n = S, and otherwise leaves it armed. An arm that is
 written on the clock on which a sample of the channel is at the head applies
-from the next sample of that channel on. The arm is in place at most
-jump latency plus 6 clocks after the command (under 70 clocks) when no other
-start is queued, and each start queued ahead of it adds one jump, so S must
-lie far enough ahead of the current index to cover the queue.
+from the next sample of that channel on.
+
+With no other start queued and no acquisition search running, the first
+sample of the channel transferred on s_axis_sample jump latency plus 6 clocks
+(under 70 clocks) or more after the clock on which the command completes sees
+the arm. While a search runs, one replica jump can be in flight ahead of it,
+and the bound is two jump latencies plus 6 clocks (under 134 clocks). Each
+start queued ahead adds one jump, so S must lie far enough ahead of the
+current index to cover the queue.
 
 5.4 STOP
 --------
@@ -309,10 +324,14 @@ falls to zero enters lost: it stops, raises the lock-lost event and the
 interrupt. A channel in pull-in also enters lost, without a track decision,
 on the lock report of the segment whose number (counted from 0) equals
 PULLIN_LIMIT. When that report also brings the lock count to LOCK_TRACK, the
-channel enters track. LOCK_CFG must be written while no channel is in
-pull-in or track, because the report at which a new value takes effect is
-not specified. With AUTO_REACQUIRE set, a channel that enters lost goes on
-to acquire (section 11.5).
+channel enters track. With LOCK_TRACK = 0 the report of segment 0 is a
+track decision. LOCK_CFG must be written while no channel is in pull-in or
+track, because the report at which a new value takes effect is not
+specified. DLL_KP, DLL_KI, the four FLL gains, DISC_GAIN, LOCK_THRESHOLD and
+FREQ_LOCK_THRESHOLD must be written only while no channel runs (every channel
+idle or lost), because a running channel reads them at segments and
+intervals whose timing is not specified. With AUTO_REACQUIRE set, a channel
+that enters lost goes on to acquire (section 11.5).
 
 5.6 START_ACQ
 -------------
@@ -323,12 +342,12 @@ acquisition window (section 9.3). The channel enters acquire at once and
 starts, whatever the sample index, with local code phase 0. The start is
 loaded like the arm of a START_AT without its jump: with no other start
 queued, the first sample of the channel transferred on s_axis_sample 15 or
-more clocks after the APB access phase starts the channel, and its index is
-S_A. Earlier samples advance the channel's index only. Each START_ACQ queued
-ahead adds 14 clocks, a START_AT ahead adds its jump load (section 5.3), and
-a pending handoff goes first. The channel is then searched, and a detection
-hands it off to pull-in at a sample index and code phase derived from the
-search (section 11).
+more clocks after the clock on which the access completes (PREADY high)
+starts the channel, and its index is S_A. Earlier samples advance the
+channel's index only. Each START_ACQ queued ahead adds 14 clocks, a START_AT
+ahead adds its jump load (section 5.3), and a pending handoff goes first. The
+channel is then searched, and a detection hands it off to pull-in at a sample
+index and code phase derived from the search (section 11).
 
 6. Sample processing
 ====================
@@ -636,29 +655,44 @@ regression residual err_k = F_k (section 7.5) in NCO units and the same
 update with FLL_KP_TRACK and FLL_KI_TRACK takes effect from interval k + 2.
 In fixed point the updates are R = sat(R + floor(KI · err / 2^24)) and
 C = sat(C + floor(KP · err / 2^16) + R), where sat limits to a signed 32-bit
-value, and the track error is F rounded half up to NCO units and limited to
-±(2^23 - 1). With FLL_EN = 0 the correction stays zero. At sample level, the sample that evaluates the last chip of unit k + 1
-still advances the NCO with the old correction, and the new correction
-advances it from the channel's next sample.
+value, and the track error is F_N (section 7.5) limited to ±(2^23 - 1).
+With FLL_EN = 0 the correction stays zero. At sample level, the sample that
+evaluates the last chip of unit k + 1 still advances the NCO with the old
+correction, and the new correction advances it from the channel's next
+sample.
 
 7.5 Interval measurement
 ------------------------
 
-A track interval has N = INTERVAL_N segments (1 to 150), j = 0..N-1. With
-the unwrapped phases phi_j (turns), the regression slope is
+A track interval has N segments, j = 0..N-1, where N is the INTERVAL_N of
+the run (1 to 150, section 9.2). With the unwrapped phases phi_j (turns), the
+regression slope is
 
    s = 12 (sum_j j phi_j - (N-1)/2 sum_j phi_j) / (N (N^2 - 1))   turns per segment
 
 (s = 0 for N = 1), and the residual frequency in NCO units is
-F = s · 2^32 / 512. The record's frequency is f_base + C + F, where C is the
+F = s · 2^32 / 512. The block keeps F · 2^8 as an integer F_rec in units of
+2^-40 cycle per sample. It is formed from the exact slope numerator with
+12 / (N (N^2 - 1)) held to 32 significant bits, one truncation and a rounding
+half up. With e = 2^-32 \|F · 2^8\| it lies within::
+
+   -1 - e < F_rec - F · 2^8 <= 1/2 + e
+
+F_rec is zero for N = 1. Rounded to NCO units, F_N = floor((F_rec + 2^7) /
+2^8) is the track FLL error (section 7.4) and decides the FLL lock flag
+(section 7.6). The record's frequency is f_base + C + F, where C is the
 correction in force over the interval, formed as
-((CH_NCO_FREQ + C) mod 2^32) · 2^8 + F · 2^8 modulo 2^40 with F kept to
-2^-40. The record's mean prompt magnitude is the mean of \|P_j\| rounded down.
-Times t_j are taken as differences modulo the index wrap.
+((CH_NCO_FREQ + C) mod 2^32) · 2^8 + F_rec modulo 2^40. The record's mean
+prompt magnitude is the mean of \|P_j\| rounded down. Times t_j are taken as
+differences modulo the index wrap.
 
 The coherent timing residual is::
 
    rho = DISC_GAIN · 2^-12 · sum_j Re{(L_j - E_j) conj(P_j)} / sum_j |P_j|^2   chips.
+
+The quotient is zero when sum_j \|P_j\|^2 is zero and is limited to
+±(4 - 2^-22), so \|rho\| stays below 4 DISC_GAIN 2^-12 chips (4.28 chips at
+the reset gain).
 
 The record's code phase refers to the interval's middle. With m = floor(N/2),
 t_j the middle-chip time of segment j, c_m the code index of the middle chip
@@ -675,12 +709,16 @@ within the interval is not reported at its end value.
 
 A segment is good when \|P_j\| >= LOCK_THRESHOLD. The lock count starts at
 zero, increases by one on a good segment up to LOCK_MAX and decreases by one
-on any other segment down to zero. The FLL lock flag is set when the
-magnitude of the last FLL error (the segment error in pull-in, the interval
-residual F in track) is below FREQ_LOCK_THRESHOLD. The record carries the
-flag of its own interval. In the per-segment lock report of a channel in
-track the flag follows the last finalised interval, whose timing is not
-fixed, so only the record's flag is specified.
+on any other segment down to zero. With LOCK_MAX = 0 the count stays zero,
+so the report after a track decision takes the channel to lost. The FLL lock
+flag is set when the magnitude of the last FLL error (the segment error err_j
+in pull-in, F_N of the interval in track, section 7.5) is below
+FREQ_LOCK_THRESHOLD. F_N is not limited for the flag. Near the threshold the
+flag of an interval can therefore differ from \|F\| < FREQ_LOCK_THRESHOLD
+only when \|F\| lies within 1/2 + 2^-7 NCO unit of it (for thresholds below
+2^24). The record carries the flag of its own interval. In the per-segment
+lock report of a channel in track the flag follows the last finalised
+interval, whose timing is not fixed, so only the record's flag is specified.
 
 8. AGC and gain words
 =====================
@@ -710,8 +748,10 @@ following updates, the first that applies:
    g = g + floor(AGC_KP · e · 2^-8) + floor(J)
 
 J is left unchanged by attack and step blocks. After every update g is
-saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]. g starts at zero when the AGC is
-enabled. The channelizer applies 10^(g/(64 · 20)) to the amplitude.
+saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]. With AGC_GAIN_MIN above
+AGC_GAIN_MAX, a g above AGC_GAIN_MAX is set to AGC_GAIN_MAX and every other g
+to AGC_GAIN_MIN. g starts at zero when the AGC is enabled. The channelizer
+applies 10^(g/(64 · 20)) to the amplitude.
 
 An attack or step block realigns the blocks of its channel to the apply
 index A formed for its word (section 8.2, before any late re-stamp), so the
@@ -749,25 +789,39 @@ With these gains, blocks of 128 and 256 samples bring the level to within
 block plus 256 samples after the previous one.
 
 The level is rounded half up to an integer 1/64 dB, and a block sum of zero
-is taken as one. The step test and the attack use the rounded level. J is
-kept to 2^-16 of the gain unit, so its fraction carries from block to block, and is
-saturated to 18 integer bits (-2^17 to 2^17 - 2^-16).
+is taken as one. For a non-zero sum the level lies within 0.514 of
+640 log10(P_B), of which 0.5 is the rounding and the rest the table, its
+interpolation and the scale. The step test and the attack use the rounded
+level. J is kept to 2^-16 of the gain unit, so its fraction carries from
+block to block, and is saturated to 18 integer bits (-2^17 to 2^17 - 2^-16).
 AGC_BLOCK_LOG2 outside 7 to 10 is clamped to that range. The enable is seen
-through the channel's samples: the first enabled sample clears g, J, the
-counters and a pending realignment, and starts the first block.
+through the channel's samples. A write of AGC_ENABLE is seen by the channel's
+samples transferred from the clock on which the write completes. The first
+enabled sample clears g, J, the counters and a pending realignment, and
+starts the first block. AGC_SETPOINT, AGC_CFG, AGC_GAINS, AGC_SAT and
+AGC_LIMITS must be written only while no channel has its AGC enabled,
+because a running AGC reads them at block stages whose timing is not
+specified.
 
 8.2 Gain words
 --------------
 
 At the end of a block whose last sample has index n, the word (g, A) is
-formed with A = (n + 256) mod 2^16. One word per channel is kept. A newer word
-replaces a pending word that has not been presented, and the replacement is
-counted. Presented words are held until accepted. When a pending word is
-presented and its index has already arrived (the channel's next sample index
-minus A, modulo 2^16, is below 2^15), A is re-stamped to the channel's next
-sample index plus 256 and the word is counted as late. The test is made when
-the word is chosen for presentation. Channels are served round robin. A word
+formed with A = (n + 256) mod 2^16. It is pending 16 clocks after the block's
+last sample is transferred on s_axis_sample. One word per channel is kept. A
+newer word replaces a pending word that has not been presented, and the
+replacement is counted. Presented words are held until accepted. A word
 pending from an earlier run of the AGC is still sent after a restart.
+
+Words are presented round robin. After the word of channel c has been
+presented, the next word presented is that of the first channel after c, in
+increasing channel number modulo NUM_CHANNELS, that has a word pending when
+the choice is made. The choice is made when the output register is free or
+its word is being accepted. A channel therefore never has two words
+presented while another channel's word is pending. At the choice, a word
+whose index has already arrived (the channel's next sample index minus A,
+modulo 2^16, is below 2^15) is re-stamped to the channel's next sample index
+plus 256 and counted as late.
 
 The channelizer accepts a word with index A when the channel's next sample
 index is n. Let D = (A - n) mod 2^16. If D <= 256 the gain applies from the
@@ -781,7 +835,8 @@ taken effect. The gain already applied stays in force until the next word.
 9.1 Map
 -------
 
-All registers are 32 bits wide at word addresses. Global registers occupy
+All registers are 32 bits wide at word addresses. Bits outside the fields
+are not stored and read as zero. Global registers occupy
 0x000 to 0x0FC, and channel ch's bank starts at 0x800 + 0x40 · ch. The
 global registers are listed below.
 
@@ -892,7 +947,8 @@ global registers are listed below.
      - AGC_SETPOINT
      - RW
      - 4818
-     - [15:0] 1/64 dB of P_B (4818 is an rms of 4096 per component)
+     - [15:0] 1/64 dB of P_B, two's complement (4818 is an rms of 4096 per
+       component)
    * - 0x058
      - AGC_CFG
      - RW
@@ -902,17 +958,19 @@ global registers are listed below.
      - AGC_GAINS
      - RW
      - 0x00000060
-     - AGC_KP [15:0], AGC_KI [31:16] (settings per block length in section 8.1)
+     - AGC_KP [15:0], AGC_KI [31:16], unsigned (settings per block length in
+       section 8.1)
    * - 0x060
      - AGC_SAT
      - RW
      - 0x00C00010
-     - AGC_SAT_LIMIT [15:0], AGC_ATTACK_STEP [31:16] (1/64 dB)
+     - AGC_SAT_LIMIT [15:0] unsigned, AGC_ATTACK_STEP [31:16] two's
+       complement (1/64 dB)
    * - 0x064
      - AGC_LIMITS
      - RW
      - 0x7FFF8000
-     - AGC_GAIN_MIN [15:0], AGC_GAIN_MAX [31:16]
+     - AGC_GAIN_MIN [15:0], AGC_GAIN_MAX [31:16], two's complement
    * - 0x070
      - ACQ_CFG
      - RW
@@ -1009,7 +1067,9 @@ The channel bank is listed below.
      - CH_AGC_GAIN
      - RO
      - 0
-     - Current gain [15:0]
+     - g of the channel's last block [15:0], two's complement. The first
+       enabled sample of a run sets it to zero, and it is kept while the AGC
+       is disabled
    * - 0x38
      - CH_AGC_COUNTS
      - RO
@@ -1050,7 +1110,7 @@ PREADY is high.
        mapped channel
      - 1
    * - Write of 1 (START_AT) or 2 (START_ACQ) to CH_COMMAND of a mapped
-       channel, accepted or refused
+       channel, accepted or refused, whatever PSTRB
      - 1
    * - Every other access, unmapped and unaligned ones included
      - 0
@@ -1067,12 +1127,20 @@ configuration the start loads. An automatic re-acquisition (section 11.5)
 checks and loads the configuration written before it is decided, and it is
 decided only on clocks without a write access in progress.
 
-Status registers show the block's state at the read. CH_SAMPLE_INDEX does not
-yet count the samples in the input pipeline, at most 3 clocks' worth. A state
+INTERVAL_N is taken per run in the same way. A START_AT or START_ACQ takes
+the value written before the command and an automatic re-acquisition the
+value written before it is decided. The run keeps that value through its
+retries and its handoff. A write of INTERVAL_N of any value, 0 included, is
+stored, never affects a running channel and reaches only runs started after
+it.
+
+Status registers return the block's state on the setup clock of the read.
+CH_SAMPLE_INDEX does not yet count the samples in the input pipeline, at most
+3 clocks' worth. A state
 change decided from a segment shows in CH_STATUS once the segment's result
 has reached glj_ctrl, within 1,024 of the channel's samples. LOCK_COUNT shows
 the last lock report of the current or last run and is zero after a start
-until the first report.
+until the first report. A channel in acquire makes no lock reports.
 
 9.3 Valid configuration
 -----------------------
@@ -1160,22 +1228,37 @@ whole, REC_DROPPED counts it and the record-dropped cause is raised.
    * - [111:108]
      - Event: started 1, start refused 2, track 3, lock lost 4, stopped 5
    * - [95:64]
-     - Sample index of the event: the start index, the last sample of the
-       deciding segment, or CH_SAMPLE_INDEX on the clock of a STOP
+     - Sample index of the event: the start index, the sample n_c
+       (section 6.2) that evaluates the last chip of the deciding segment, or
+       CH_SAMPLE_INDEX on the clock of a STOP
    * - [63:48]
      - Segment number of the deciding segment
 
 Reserved bits are zero. Event records carry the generation of the run they
 report on: a lock-lost or stopped event carries the generation of the run
 that ended, not the new one. The segment field is zero for started, refused
-and stopped events. The interval that ends on the segment that takes the
+and stopped events. Only the interval that ends on the segment that takes the
 channel to lost produces no track record, because its result arrives after
 the lock decision and carries the old generation.
 
-The code phase has a resolution of 2^-16 chip, and rho is computed to at
-least 2^-10 chip. The started event of an acquisition carries the index S_A
-of the channel's first sample in acquire, and the started event of a handoff
-carries the handoff index S (section 11).
+The saturation bit of a track record is set when, in a segment of the
+interval, a chip value V (section 6.1), a derotated component (section 6.3)
+or a component of a correlation sum (section 6.4) was saturated. With 16-bit
+samples none of these is reached. The limit of the residual quotient
+(section 7.5) and the limit of F_N (section 7.4) do not set the bit.
+
+The code phase has a resolution of 2^-16 chip, and rho is computed to within
+2^-10 chip of its formula. The record's phi_rec lies within 2^-10 + 2^-16
+chip of the formula of section 7.5, with the middle-chip times t_j kept to
+2^-16 sample (section 6.2). Beyond rho's 2^-10 chip the bound covers three
+roundings. t_bar is truncated to 2^-24 sample, (t_bar - S_ref)/2 in the
+offset 256 ((N-1)/2 - m) - (t_bar - S_ref)/2 is truncated to 2^-24 chip, and
+the sum of that offset and -rho is rounded half up to 2^-16 chip before c_m
+is added.
+
+The started event of an acquisition carries the index S_A of the channel's
+first sample in acquire, and the started event of a handoff carries the
+handoff index S (section 11).
 
 Every result of an acquisition attempt produces an acquisition record of
 three words. Its fields are listed in the following tables.
@@ -1280,7 +1363,10 @@ log2(sigma) = AGC_SETPOINT / (1280 log10 2) - 1/2,
 which is the largest k from 1 to 15 with
 AGC_SETPOINT >= ceil(385.318 (k + 1.5)), or 0 if there is none. The reset
 setpoint 4818 gives s = 11. The shift, ACQ_THRESHOLD and ACQ_TIMEOUT are
-taken when the channel's search command is issued.
+taken when the channel's search command is formed. That is when the search
+of the channel ahead of it in the queue begins, or at once when the channel
+reaches the head of the queue with no command waiting. The moment lies
+between the channel's entry to the queue and the start of its capture.
 
 The capture is aborted when ACQ_TIMEOUT consecutive clocks pass without a
 sample of the channel. A value of zero disables the limit.
@@ -1292,19 +1378,38 @@ A window of W chips (1 to min(4,096, P)) from offset W0 = CH_START_CHIP is
 searched in batches of 256 half-chip hypotheses with 256-chip coherent and
 16-fold noncoherent integration. W0 counts chips of the local code, which
 has phase 0 at S_A. Hypothesis j (0 to 2W - 1) is the half-chip
-H = (2 W0 + h0 + j) mod 2P, and it multiplies sample m of the capture
-(0 to 8,191) by chip floor((H + m) / 2) mod P of the code.
+H_j = (2 W0 + h0 + j) mod 2P, and batch b holds hypotheses 256 b to
+256 b + 255. In dwell k (0 to 15) the correlator of hypothesis j multiplies
+capture sample m, for m = 512 k to 512 k + 511, by the conjugate of chip
+floor((H_j + m) / 2) mod P of the code and sums the products to Z_{j,k}. The
+cell energy X_j of hypothesis j and the straddle energy Y_j of hypotheses j
+and j + 1 are::
 
-Because the replica holds each chip for two samples, the cell of hypothesis
-H matches best a pilot whose code phase at S0 is H/2 - 1/4 chip. Its
-position is therefore 2H - 1 quarter-chips, and the straddle cell of
-hypotheses H - 1 and H is at 2H - 2, both modulo 4P. Each cell energy and each straddle energy
-(the sum of two neighbouring correlators) enters one peak list, one noise
-floor and one threshold. Because neighbouring correlators share about 0.69
-of their noise, a straddle cell has about 3.4 times the noise power of an
-ordinary cell, so straddle energies are multiplied by 19/64 before they are
-summed. Peak distance is taken modulo 2P. Peak positions are absolute code
-phases at S0 in quarter-chips modulo 4P.
+   X_j = sum_k |Z_{j,k}|^2
+   Y_j = sum_k floor(19 |Z_{j,k} + Z_{j+1,k}|^2 / 64)
+
+Y_j is formed only when j + 1 is in the window and in the same batch, so the
+window has 4W - ceil(2W / 256) cells. Because neighbouring correlators share
+about 0.69 of their noise, a straddle has about 3.4 times the noise power of
+an ordinary cell, which the weight 19/64 offsets. Every cell of the window is
+added to noise_sum, which saturates at 2^44 - 1, and counted in cells.
+
+Because the replica holds each chip for two samples, cell X_j matches best a
+pilot whose code phase at S0 is H_j/2 - 1/4 chip. Its position is therefore
+2 H_j - 1 quarter-chips and that of Y_j is 2 H_j, both modulo 4P. Peak
+positions are absolute code phases at S0 in quarter-chips modulo 4P. Two
+positions are near when their distance modulo 4P is below 4 quarter-chips.
+
+For each j in increasing order, the larger of X_j and Y_j (X_j on a tie or
+without Y_j) is offered to the peak list by the rules below.
+
+1. The list holds up to four peaks sorted by energy, largest first. An entry
+   is placed behind every entry of equal or larger energy.
+2. A cell near one or more listed peaks is compared with the highest-ranked
+   of them. It replaces that peak if its energy is larger and is dropped
+   otherwise.
+3. A cell near no listed peak enters the list while fewer than four peaks are
+   held, and otherwise replaces the fourth peak if its energy is larger.
 
 The channel is detected when the largest energy E_0 is non-zero and
 
@@ -1375,6 +1480,7 @@ of the stopped run are dropped.
    * - Two channels' records ready on one clock
      - Order is free across channels; each channel's records stay in order
    * - Gain words of several channels pending
-     - Served round robin, one word per channel pending
+     - Presented round robin from the channel after the last one presented,
+       one word per channel pending (section 8.2)
    * - A gain word and a newer word of the same channel
      - The newer one replaces the pending word if that has not been presented

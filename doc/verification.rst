@@ -219,11 +219,13 @@ is not predicted. A record aborted before its first sample must therefore
 show S0 and h0 zero, and it is accepted only if the channel went more than
 ``ACQ_TIMEOUT`` clocks without a transfer after the attempt began. The model
 reads ``ACQ_TIMEOUT`` when the record arrives, so the tests write it only
-while no acquisition runs. The specification leaves three of the points below
-open. The margin at the quantiser step is kept, although the derotated
-samples of design and model are equal.
+while no acquisition runs. It compares the points below with
+tolerances, because it does not yet follow the straddle rounding and the
+peak-list rules of section 11.3 of the specification. The margin at the
+quantiser step is kept, although the derotated samples of design and model
+are equal.
 
-.. list-table:: Open points of the acquisition comparison
+.. list-table:: Tolerances of the acquisition comparison
    :header-rows: 1
 
    * - Point
