@@ -4,24 +4,12 @@
 // ============================================================================
 
 typedef struct {
-  real energy;
-  real tolerance;
+  longint energy;
   int unsigned position;
 } acq_peak_t;
 
 class glj_model_acq;
-  localparam real SQRT2 = 1.4142135623730951;
   localparam int unsigned MAX_PERIOD = 32'h0010_0000;
-
-  // Margin of a derotated component at a quantiser step, in input LSB and
-  // relative. The derotation is modelled bit for bit, so the margin only
-  // widens the comparison.
-  localparam real DEROTATION_LSB = 1.0;
-  localparam real DEROTATION_RELATIVE = 4.0e-5;
-
-  // Peak reach in half-chips. A straddle counts at its upper cell, and
-  // exactly one chip counts as within.
-  localparam int unsigned REACH = 2;
 
   // Attempt
   int unsigned period;
@@ -40,25 +28,18 @@ class glj_model_acq;
   int cap_i[CAPTURE_SAMPLES];
   int cap_q[CAPTURE_SAMPLES];
 
-  // Components that a derotation rounding may move by one step
-  int unsure[NONCOHERENT_BLOCKS];
-  int unsigned unsure_total;
-
   // Code over one period and 4,096 chips more
   int code_i[];
   int code_q[];
 
-  // Hypothesis j sits at half-chip H = (2 W0 + h0 + j) mod 2P and multiplies
-  // sample m of the capture by chip floor((H + m) / 2). Cell j and the pair
-  // j-1, j.
+  // Hypothesis j sits at half-chip H_j = (2 W0 + h0 + j) mod 2P. X_j is its
+  // cell and Y_j the straddle of j and j + 1, when it exists.
   longint unsigned base;
-  real cell_energy[];
-  real cell_tolerance[];
-  real pair_energy[];
-  real pair_tolerance[];
-
-  // Every cell and straddle by quarter-chip position
-  acq_peak_t candidates[int unsigned];
+  longint dwell_re[];
+  longint dwell_im[];
+  longint cell_energy[];
+  longint pair_energy[];
+  bit pair_valid[];
 
   // Records that matched
   static int unsigned matched_at = 0;
@@ -66,12 +47,9 @@ class glj_model_acq;
   // Results
   int unsigned cells;
   int unsigned pairs;
-  real noise_sum;
-  real noise_tolerance;
-  real top_energy;
-  real top_tolerance;
+  longint unsigned noise_sum;
+  longint top_energy;
   bit detected;
-  bit decision_close;
   acq_peak_t peaks[$];
 
   // ==========================================================================
@@ -109,39 +87,24 @@ class glj_model_acq;
   // Capture
   // ==========================================================================
 
-  function int quantise(real value, real magnitude, output bit moved);
-    real level;
-    real nearest;
-    real margin;
-    int  result;
-    level = value / real'(32'd1 << shift) + 0.5;
-    result = int'($floor(level));
-    nearest = $floor(level + 0.5);
-    margin = (DEROTATION_LSB + DEROTATION_RELATIVE * magnitude) / real'(32'd1 << shift);
-    moved = abs_real(level - nearest) < margin && nearest > real'(QUANT_MIN) &&
-        nearest <= real'(QUANT_MAX);
-    if (result < QUANT_MIN) result = QUANT_MIN;
-    if (result > QUANT_MAX) result = QUANT_MAX;
-    return result;
+  // floor(x / 2^s + 1/2) on the 4-bit range
+  function int quantise(longint value);
+    longint level;
+    level = (2 * value + (longint'(1) <<< shift)) >>> (shift + 1);
+    if (level < longint'(QUANT_MIN)) level = longint'(QUANT_MIN);
+    if (level > longint'(QUANT_MAX)) level = longint'(QUANT_MAX);
+    return int'(level);
   endfunction
 
   function void quantise_capture();
     int unsigned phase;
-    cplx_t x;
-    real magnitude;
-    bit moved;
-    unsure_total = 0;
-    foreach (unsure[b]) unsure[b] = 0;
+    chip_value_t x;
     for (int m = 0; m < CAPTURE_SAMPLES; m++) begin
       phase = (capture_index + 32'(m) - start_index) * 32'(nco_freq);
-      x = chip_cplx(glj_model_chip::derotate(chip_make(longint'(raw_i[m]), longint'(raw_q[m])), phase));
-      magnitude = c_abs(x);
-      cap_i[m] = quantise(x.re, magnitude, moved);
-      if (moved) unsure[m/COHERENT_SAMPLES]++;
-      cap_q[m] = quantise(x.im, magnitude, moved);
-      if (moved) unsure[m/COHERENT_SAMPLES]++;
+      x = glj_model_chip::derotate(chip_make(longint'(raw_i[m]), longint'(raw_q[m])), phase);
+      cap_i[m] = quantise(x.re);
+      cap_q[m] = quantise(x.im);
     end
-    foreach (unsure[b]) unsure_total += 32'(unsure[b]);
   endfunction
 
   function void load_code(glj_model_code code);
@@ -163,151 +126,136 @@ class glj_model_acq;
   // Search
   // ==========================================================================
 
+  function longint square(longint re, longint im);
+    return re * re + im * im;
+  endfunction
+
+  // Z_{j,k}, then X_j and Y_j
   function void correlate();
     int total;
     longint unsigned hypothesis;
     int chip;
-    int sum_re;
-    int sum_im;
-    int last_re[NONCOHERENT_BLOCKS];
-    int last_im[NONCOHERENT_BLOCKS];
-    real energy;
-    real tolerance;
-    real pair;
-    real pair_tol;
-    real magnitude;
-    real pair_re;
-    real pair_im;
-    real moved;
+    int at;
+    int next;
+    longint sum_re;
+    longint sum_im;
 
     total = 2 * int'(window);
+    dwell_re = new[total * NONCOHERENT_BLOCKS];
+    dwell_im = new[total * NONCOHERENT_BLOCKS];
     cell_energy = new[total];
-    cell_tolerance = new[total];
     pair_energy = new[total];
-    pair_tolerance = new[total];
+    pair_valid = new[total];
     base = (2 * longint'(offset) + longint'(half_chip)) % (2 * longint'(period));
-    foreach (last_re[b]) begin
-      last_re[b] = 0;
-      last_im[b] = 0;
-    end
 
     for (int j = 0; j < total; j++) begin
       hypothesis = (base + longint'(j)) % (2 * longint'(period));
-      energy = 0.0;
-      tolerance = 0.0;
-      pair = 0.0;
-      pair_tol = 0.0;
-      for (int b = 0; b < NONCOHERENT_BLOCKS; b++) begin
+      for (int k = 0; k < NONCOHERENT_BLOCKS; k++) begin
         sum_re = 0;
         sum_im = 0;
-        for (int m = b * COHERENT_SAMPLES; m < (b + 1) * COHERENT_SAMPLES; m++) begin
+        for (int m = k * COHERENT_SAMPLES; m < (k + 1) * COHERENT_SAMPLES; m++) begin
           chip = int'((hypothesis + longint'(m)) >> 1);
-          sum_re += cap_i[m] * code_i[chip] + cap_q[m] * code_q[chip];
-          sum_im += cap_q[m] * code_i[chip] - cap_i[m] * code_q[chip];
+          sum_re += longint'(cap_i[m] * code_i[chip] + cap_q[m] * code_q[chip]);
+          sum_im += longint'(cap_q[m] * code_i[chip] - cap_i[m] * code_q[chip]);
         end
-        moved = real'(unsure[b]);
-        energy += real'(sum_re) * real'(sum_re) + real'(sum_im) * real'(sum_im);
-        magnitude = $sqrt(real'(sum_re) * real'(sum_re) + real'(sum_im) * real'(sum_im));
-        tolerance += 2.0 * SQRT2 * magnitude * moved + 2.0 * moved * moved;
-        pair_re = real'(sum_re + last_re[b]);
-        pair_im = real'(sum_im + last_im[b]);
-        pair += pair_re * pair_re + pair_im * pair_im;
-        pair_tol += 4.0 * SQRT2 * $sqrt(
-            pair_re * pair_re + pair_im * pair_im
-        ) * moved + 8.0 * moved * moved;
-        last_re[b] = sum_re;
-        last_im[b] = sum_im;
+        dwell_re[j*NONCOHERENT_BLOCKS+k] = sum_re;
+        dwell_im[j*NONCOHERENT_BLOCKS+k] = sum_im;
       end
-      cell_energy[j] = energy;
-      cell_tolerance[j] = tolerance;
-      pair_energy[j] = STRADDLE_WEIGHT * pair;
-      pair_tolerance[j] = STRADDLE_WEIGHT * pair_tol + 1.0;
+    end
+
+    for (int j = 0; j < total; j++) begin
+      cell_energy[j] = 0;
+      pair_energy[j] = 0;
+      pair_valid[j] = j + 1 < total && (j + 1) % BATCH_HYPOTHESES != 0;
+      for (int k = 0; k < NONCOHERENT_BLOCKS; k++) begin
+        at = j * NONCOHERENT_BLOCKS + k;
+        next = at + NONCOHERENT_BLOCKS;
+        cell_energy[j] += square(dwell_re[at], dwell_im[at]);
+        if (pair_valid[j]) begin
+          pair_energy[j] += (STRADDLE_WEIGHT * square(
+              dwell_re[at] + dwell_re[next], dwell_im[at] + dwell_im[next]
+          )) >>> STRADDLE_SHIFT;
+        end
+      end
     end
   endfunction
 
-  // Distance modulo 2P of the half-chips of two quarter-chip positions
-  function int unsigned half_distance(int unsigned a, int unsigned b);
+  // Positions of X_j and Y_j in quarter-chips modulo 4P
+  function int unsigned cell_position(int j);
     longint unsigned circle;
-    longint unsigned half_a;
-    longint unsigned half_b;
+    circle = 4 * longint'(period);
+    return 32'((2 * ((base + longint'(j)) % (2 * longint'(period))) + circle - 1) % circle);
+  endfunction
+
+  function int unsigned pair_position(int j);
+    return 32'((2 * ((base + longint'(j)) % (2 * longint'(period)))) % (4 * longint'(period)));
+  endfunction
+
+  function int unsigned quarter_distance(int unsigned a, int unsigned b);
+    longint unsigned circle;
     longint unsigned d;
-    circle = 2 * longint'(period);
-    half_a = ((64'(a) + 1) >> 1) % circle;
-    half_b = ((64'(b) + 1) >> 1) % circle;
-    d = (half_a >= half_b) ? half_a - half_b : half_b - half_a;
+    circle = 4 * longint'(period);
+    d = (a >= b) ? 64'(a - b) : 64'(b - a);
     if (d > circle - d) d = circle - d;
     return 32'(d);
   endfunction
 
-  // One candidate into the peak list. Within the reach it only replaces a
-  // larger neighbour's entry when it is larger itself.
-  function void offer(ref acq_peak_t list[$], input acq_peak_t candidate, input int unsigned reach);
+  // One cell into the peak list. Near a listed peak it only replaces the
+  // highest-ranked near one, and only when larger.
+  function void offer(input acq_peak_t candidate);
     int near;
     int slot;
     near = -1;
-    foreach (list[k]) begin
-      if (near < 0 && half_distance(list[k].position, candidate.position) <= reach) near = k;
+    foreach (peaks[k]) begin
+      if (near < 0 && longint'(quarter_distance(peaks[k].position, candidate.position)) <
+          NEAR_QUARTERS) begin
+        near = k;
+      end
     end
     if (near >= 0) begin
-      if (candidate.energy <= list[near].energy) return;
-      list.delete(near);
-    end else if (list.size() == ACQ_PEAKS) begin
-      if (candidate.energy <= list[ACQ_PEAKS-1].energy) return;
-      void'(list.pop_back());
+      if (candidate.energy <= peaks[near].energy) return;
+      peaks.delete(near);
+    end else if (peaks.size() == ACQ_PEAKS) begin
+      if (candidate.energy <= peaks[ACQ_PEAKS-1].energy) return;
+      void'(peaks.pop_back());
     end
-    slot = list.size();
-    while (slot > 0 && list[slot-1].energy < candidate.energy) slot--;
-    list.insert(slot, candidate);
+    slot = peaks.size();
+    while (slot > 0 && peaks[slot-1].energy < candidate.energy) slot--;
+    peaks.insert(slot, candidate);
   endfunction
 
-  function void take(acq_peak_t candidate);
-    candidates[candidate.position] = candidate;
-    noise_sum += candidate.energy;
-    noise_tolerance += candidate.tolerance;
-    if (candidate.energy > top_energy) begin
-      top_energy = candidate.energy;
-      top_tolerance = candidate.tolerance;
-    end
-    offer(peaks, candidate, REACH);
+  function void add_noise(longint energy);
+    noise_sum += longint'(energy);
+    if (noise_sum > NOISE_SUM_MAX) noise_sum = NOISE_SUM_MAX;
   endfunction
 
   function void decide();
     acq_peak_t candidate;
-    longint unsigned circle;
-    int last;
-    real top;
-    real margin;
-    circle = 4 * longint'(period);
-    noise_sum = 0.0;
-    noise_tolerance = 0.0;
-    top_energy = 0.0;
-    top_tolerance = 0.0;
+    logic [127:0] top;
+    logic [127:0] limit;
+    noise_sum = 0;
     peaks.delete();
-    candidates.delete();
 
-    // Cells of a batch, then its straddles
-    for (int first = 0; first < 2 * int'(window); first += BATCH_HYPOTHESES) begin
-      last = first + BATCH_HYPOTHESES;
-      if (last > 2 * int'(window)) last = 2 * int'(window);
-      for (int j = first; j < last; j++) begin
-        candidate.energy = cell_energy[j];
-        candidate.tolerance = cell_tolerance[j];
-        candidate.position = 32'((2 * (base + longint'(j)) - 1 + circle) % circle);
-        take(candidate);
+    // Larger of X_j and Y_j, X_j on a tie
+    for (int j = 0; j < 2 * int'(window); j++) begin
+      add_noise(cell_energy[j]);
+      candidate.energy = cell_energy[j];
+      candidate.position = cell_position(j);
+      if (pair_valid[j]) begin
+        add_noise(pair_energy[j]);
+        if (pair_energy[j] > cell_energy[j]) begin
+          candidate.energy = pair_energy[j];
+          candidate.position = pair_position(j);
+        end
       end
-      for (int j = first + 1; j < last; j++) begin
-        candidate.energy = pair_energy[j];
-        candidate.tolerance = pair_tolerance[j];
-        candidate.position = 32'((2 * (base + longint'(j) - 1)) % circle);
-        take(candidate);
-      end
+      offer(candidate);
     end
 
     // Threshold
-    top = top_energy * real'(cells);
-    margin = top_tolerance * real'(cells) + real'(threshold) / THRESHOLD_UNIT * noise_tolerance;
-    detected = top_energy > 0.0 && top >= real'(threshold) / THRESHOLD_UNIT * noise_sum;
-    decision_close = abs_real(top - real'(threshold) / THRESHOLD_UNIT * noise_sum) <= margin;
+    top_energy = (peaks.size() > 0) ? peaks[0].energy : 0;
+    top = (128'(top_energy) * 128'(cells)) << THRESHOLD_SHIFT;
+    limit = 128'(threshold) * 128'(noise_sum);
+    detected = top_energy > 0 && top >= limit;
   endfunction
 
   function void run(glj_model_code code);
@@ -324,88 +272,41 @@ class glj_model_acq;
   // Comparison with the design's record
   // ==========================================================================
 
-  function bit peak_matches(acq_peak_t peak, longint unsigned energy, int unsigned position);
-    return position == peak.position &&
-        abs_real(real'(energy) - peak.energy) <= peak.tolerance + 1.0;
-  endfunction
-
-  // The order in which candidates enter the list is open, and it decides
-  // which neighbours of a peak survive. Peak 0 must be the largest
-  // candidate. Every other entry must be a candidate with its energy, in
-  // order, and more than one chip from peak 0.
   function string compare(acq_seen_t seen);
     string diff;
-    diff = compare_at(seen, 0);
-    if (diff == "") matched_at++;
-    return diff;
-  endfunction
-
-  function string compare_at(acq_seen_t seen, int unsigned lead);
-    string diff;
-    acq_peak_t peak;
-    int unsigned used;
-    int unsigned position;
     diff = "";
     if (seen.cells != cells) diff = {diff, " cells"};
-    if (abs_real(real'(seen.noise_sum) - noise_sum) > noise_tolerance + real'(pairs)) begin
-      diff = {diff, " noise sum"};
-    end
-    if (!decision_close && seen.detected != detected) diff = {diff, " detected"};
-
-    used = 0;
+    if (seen.noise_sum != noise_sum) diff = {diff, " noise sum"};
+    if (seen.detected != detected) diff = {diff, " detected"};
     for (int k = 0; k < ACQ_PEAKS; k++) begin
-      if (seen.energy[k] == 0 && seen.position[k] == 0) continue;
-      used++;
-      position = 32'((64'(seen.position[k]) + 64'(lead)) % (4 * longint'(period)));
-      if (!candidates.exists(position)) begin
-        diff = {diff, $sformatf(" peak %0d position", k)};
-        continue;
-      end
-      peak = candidates[position];
-      if (!peak_matches(peak, seen.energy[k], position)) begin
-        diff = {diff, $sformatf(" peak %0d energy", k)};
-      end
-      if (k == 0 && peak.energy + peak.tolerance + top_tolerance < top_energy) begin
-        diff = {diff, " peak 0 not the largest"};
-      end
-      if (k > 0 && seen.energy[k] > seen.energy[k-1])
-        diff = {diff, $sformatf(" peak %0d order", k)};
-      if (k > 0 && quarter_distance(seen.position[k], seen.position[0]) <= 4) begin
-        diff = {diff, $sformatf(" peak %0d within a chip of peak 0", k)};
+      if (k < peaks.size()) begin
+        if (seen.position[k] != peaks[k].position) diff = {diff, $sformatf(" peak %0d position", k)};
+        if (seen.energy[k] != 64'(peaks[k].energy)) diff = {diff, $sformatf(" peak %0d energy", k)};
+      end else if (seen.energy[k] != 0 || seen.position[k] != 0) begin
+        diff = {diff, $sformatf(" peak %0d unused", k)};
       end
     end
-    if (used != peaks.size()) diff = {diff, " peak count"};
-    if (diff != "" && lead == 0 && $test$plusargs("acq_trace")) begin
+    if (diff == "") matched_at++;
+    if (diff != "" && $test$plusargs("acq_trace")) begin
       for (int k = 0; k < ACQ_PEAKS; k++) begin
-        $display("acq trace: around %0d:%s", seen.position[k], around(seen.position[k]));
+        $display("acq trace: seen peak %0d at %0d energy %0d, around:%s", k, seen.position[k],
+                 seen.energy[k], around(seen.position[k]));
       end
     end
     return diff;
   endfunction
 
-  function int unsigned quarter_distance(int unsigned a, int unsigned b);
-    longint unsigned circle;
-    longint unsigned d;
-    circle = 4 * longint'(period);
-    d = (a >= b) ? 64'(a - b) : 64'(b - a);
-    if (d > circle - d) d = circle - d;
-    return 32'(d);
-  endfunction
-
-  // Candidates within a chip and a half of a position, for failure reports
+  // Cells and straddles within six quarter-chips of a position, for failure
+  // reports
   function string around(int unsigned position);
     string text;
-    longint unsigned circle;
-    longint unsigned spot;
-    text   = "";
-    circle = 4 * longint'(period);
+    text = "";
     for (int j = 0; j < 2 * int'(window); j++) begin
-      spot = (2 * (base + longint'(j))) % circle;
-      if (half_distance(32'(spot), position) <= 3) begin
-        text = {text, $sformatf(" %0d:%0.0f", spot, cell_energy[j])};
-        if (j % BATCH_HYPOTHESES != 0) begin
-          text = {text, $sformatf(" %0d:%0.0f", (spot + circle - 1) % circle, pair_energy[j])};
-        end
+      if (quarter_distance(cell_position(j), position) <= 6) begin
+        text = {text, $sformatf(" X%0d@%0d:%0d", j, cell_position(j), cell_energy[j])};
+      end
+      if (pair_valid[j] && quarter_distance(pair_position(j), position) <= 6) begin
+        text = {text, $sformatf(" Y%0d@%0d:%0d", j, pair_position(j), pair_energy[j])};
       end
     end
     return text;
@@ -414,22 +315,10 @@ class glj_model_acq;
   function string describe();
     string text;
     text = $sformatf(
-        " (model: cells %0d noise %0.0f +- %0.0f detected %0d%s, shift %0d, %0d unsure",
-        cells,
-        noise_sum,
-        noise_tolerance,
-        detected,
-        decision_close ? " close" : "",
-        shift,
-        unsure_total
+        " (model: cells %0d noise %0d detected %0d, shift %0d", cells, noise_sum, detected, shift
     );
     foreach (peaks[k]) begin
-      text = {
-        text,
-        $sformatf(
-            ", peak %0.0f +- %0.0f at %0d", peaks[k].energy, peaks[k].tolerance, peaks[k].position
-        )
-      };
+      text = {text, $sformatf(", peak %0d at %0d", peaks[k].energy, peaks[k].position)};
     end
     return {text, ")"};
   endfunction

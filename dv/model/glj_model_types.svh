@@ -141,8 +141,11 @@ localparam int QUANT_MAX = 7;
 localparam int SHIFT_MAX = 15;
 localparam real SHIFT_STEP = 385.318;
 localparam real SHIFT_BIAS = 1.5;
-localparam real STRADDLE_WEIGHT = 19.0 / 64.0;
-localparam real THRESHOLD_UNIT = 4096.0;
+localparam longint STRADDLE_WEIGHT = 19;
+localparam int STRADDLE_SHIFT = 6;
+localparam int THRESHOLD_SHIFT = 12;
+localparam longint unsigned NOISE_SUM_MAX = 64'h0000_0FFF_FFFF_FFFF;
+localparam longint NEAR_QUARTERS = 4;
 localparam int unsigned FRAC_UNIT = 16384;
 
 // ============================================================================

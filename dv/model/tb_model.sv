@@ -722,7 +722,7 @@ module tb_model;
     list  = rec.search.peaks;
     truth = mod_real(src.code_phase(longint'(START + LATENCY)), real'(PERIOD));
     found = real'(list[0].position) / 4.0;
-    $display("model self-test: acquisition peak at %0.2f chip for %0.2f, %0d cells, E0 %0.0f",
+    $display("model self-test: acquisition peak at %0.2f chip for %0.2f, %0d cells, E0 %0d",
              found, truth, rec.search.cells, list[0].energy);
     check(rec.search.detected, "acquisition: not detected");
     check(rec.search.cells == 4 * WINDOW - 2, "acquisition: cells");
@@ -745,6 +745,83 @@ module tb_model;
             "acquisition: tracked phase %0.4f for %0.4f", rec.code_phase, truth));
     end
   endtask
+
+  // Peak list and decision of section 11.3 on set energies, against lists
+  // worked by hand. X_j lies at 2j - 1 and Y_j at 2j, modulo 4P.
+  function automatic glj_model_acq peak_case(int unsigned period, int unsigned window,
+                                             longint ordinary[], longint straddle[]);
+    glj_model_acq search;
+    search = new();
+    search.period = period;
+    search.window = window;
+    search.base = 0;
+    search.cells = 4 * window - glj_model_acq::batches(window);
+    search.threshold = 0;
+    search.cell_energy = new[2 * window];
+    search.pair_energy = new[2 * window];
+    search.pair_valid = new[2 * window];
+    for (int j = 0; j < int'(2 * window); j++) begin
+      search.cell_energy[j] = ordinary[j];
+      search.pair_energy[j] = (j + 1 < int'(2 * window)) ? straddle[j] : 0;
+      search.pair_valid[j] = j + 1 < int'(2 * window);
+    end
+    search.decide();
+    return search;
+  endfunction
+
+  function automatic void check_peaks(glj_model_acq search, string what, longint energy[],
+                                      int unsigned position[]);
+    string text;
+    bit ok;
+    ok = search.peaks.size() == energy.size();
+    text = "";
+    foreach (search.peaks[k]) begin
+      text = {text, $sformatf(" %0d@%0d", search.peaks[k].energy, search.peaks[k].position)};
+      if (k < energy.size()) begin
+        ok &= search.peaks[k].energy == energy[k] && search.peaks[k].position == position[k];
+      end
+    end
+    check(ok, {"peak list, ", what, ":", text});
+  endfunction
+
+  function automatic void test_peak_rules();
+    glj_model_acq search;
+    longint unsigned noise;
+    longint unsigned limit;
+
+    // Straddle taken over a smaller cell, a cell on a tie, distance 3 near
+    // and 4 not, equal energies in arrival order
+    search = peak_case(255, 4, '{10, 3, 20, 1, 9, 7, 0, 9}, '{5, 12, 20, 2, 0, 1, 9, 0});
+    check_peaks(search, "ties and reach", '{20, 9, 9}, '{3, 7, 12});
+    check(search.cells == 15, "peak list: cells");
+    noise = 10 + 3 + 20 + 1 + 9 + 7 + 0 + 9 + 5 + 12 + 20 + 2 + 0 + 1 + 9;
+    check(search.noise_sum == noise, "peak list: noise sum");
+
+    // Detection exactly at E_0 cells 4096 = ACQ_THRESHOLD noise_sum and one
+    // above it
+    limit = 20 * 15 * 4096 / noise;
+    search.threshold = 32'(limit);
+    search.decide();
+    check(search.detected, "peak list: detection at the threshold");
+    search.threshold = 32'(limit + 1);
+    search.decide();
+    check(!search.detected, "peak list: detection above the threshold");
+
+    // A full list whose fourth peak is replaced
+    search = peak_case(255, 8, '{50, 0, 40, 0, 30, 0, 20, 0, 25, 0, 10, 0, 0, 0, 0, 0},
+                       '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0});
+    check_peaks(search, "fourth replaced", '{50, 40, 30, 25}, '{1019, 3, 7, 15});
+
+    // Whole period of 4 chips, so the last cell is near peak 0 and peak 3
+    // and is held by peak 0
+    search = peak_case(4, 4, '{50, 1, 30, 0, 20, 0, 10, 40}, '{0, 2, 0, 5, 0, 0, 0, 0});
+    check_peaks(search, "highest-ranked near peak", '{50, 30, 20, 10}, '{15, 3, 7, 11});
+
+    // Saturated noise sum
+    search = peak_case(255, 4, '{64'd1 << 42, 64'd1 << 42, 64'd1 << 42, 64'd1 << 42, 64'd1 << 42,
+                                 64'd1 << 42, 64'd1 << 42, 64'd1 << 42}, '{0, 0, 0, 0, 0, 0, 0, 0});
+    check(search.noise_sum == 64'h0000_0FFF_FFFF_FFFF, "peak list: noise sum saturation");
+  endfunction
 
   // Timeout of a capture on the channel's transfer clocks, and S0 and h0
   // of aborted records
@@ -908,6 +985,7 @@ module tb_model;
     test_events();
     test_agc();
     test_acq();
+    test_peak_rules();
     test_acq_timeout();
     test_gain_order();
     if (failures == 0) $display("PASS %s", name);
