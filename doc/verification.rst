@@ -11,7 +11,8 @@ Gilleleje-PSK verification
 The top level is verified against one transaction-level reference model, the
 class ``glj_model``. It is written from the interface specification alone. It
 forms the chips in the fixed point of sections 6.1 to 6.3 of the
-specification and computes in double precision elsewhere. Every sample that
+specification and the acquisition search in the integers of section 11.3,
+and computes in double precision elsewhere. Every sample that
 ``glj_top`` accepts is also given to the model, together with its channel, and every APB access is applied
 to the model on the clock that completes it. The model predicts the records,
 the gain words, PSLVERR and the readable registers, and a scoreboard compares
@@ -207,8 +208,12 @@ In builds with ACQ_EN = 1 the model accepts START_ACQ by the rule of
 section 5.6 of the specification and takes S_A from the design's started
 event, which the tests check against the 15-clock load time. It captures the
 same derotated samples as the design from S0 on, which it takes from the
-acquisition record, and computes every cell and straddle energy, the noise
-sum, the decision, the peak list and the handoff in double precision.
+acquisition record. The derotation of section 6.3 and the quantiser of
+section 11.2 are followed bit for bit, so the 4-bit capture equals the
+design's. The correlations, cell and straddle energies, noise sum, peak list
+and decision of section 11.3 are then formed by its rules in 64-bit
+integers, with the threshold products in 128 bits. The handoff is taken from
+peak 0 of the design's record.
 
 The model keeps the clock of every transfer of the channel. From S0 on, the
 capture is aborted after the first captured sample that is followed by more
@@ -219,28 +224,20 @@ is not predicted. A record aborted before its first sample must therefore
 show S0 and h0 zero, and it is accepted only if the channel went more than
 ``ACQ_TIMEOUT`` clocks without a transfer after the attempt began. The model
 reads ``ACQ_TIMEOUT`` when the record arrives, so the tests write it only
-while no acquisition runs. It compares the points below with
-tolerances, because it does not yet follow the straddle rounding and the
-peak-list rules of section 11.3 of the specification. The margin at the
-quantiser step is kept, although the derotated samples of design and model
-are equal.
+while no acquisition runs.
+
+A record that is not aborted must equal the model's in cells, noise_sum and
+the detected flag, and in the energy and position of every peak entry in
+rank order, with unused entries zero. The gain-change flag is the one field
+compared with a margin, given in the table below. The testbench places a
+gain word at the channel's next index on the clock the gain port accepts
+it, and the capture can see the word a few samples from there.
 
 .. list-table:: Tolerances of the acquisition comparison
    :header-rows: 1
 
    * - Point
      - Comparison
-   * - Order in which cells and straddles enter the peak list, which decides
-       the neighbours of a peak that survive
-     - Peak 0 must be the largest candidate. Peaks 1 to 3 must each be a
-       candidate with its energy, in falling order, more than one chip from
-       peak 0, and the count must match.
-   * - Rounding of the straddle weight 19/64
-     - One unit per straddle energy, and one per straddle on the noise sum
-   * - Quantiser step of a derotated sample
-     - The derotation follows section 6.3 of the specification bit for bit.
-       A component within 1 LSB + 4e-5 of its magnitude of a quantiser step
-       may still move by one step, and the cell tolerance grows accordingly.
    * - Gain-change flag
      - Not compared when a gain word lands within 16 samples of either end
        of the capture
