@@ -203,18 +203,18 @@ class glj_model_acq;
   // One cell into the peak list. Near a listed peak it only replaces the
   // highest-ranked near one, and only when larger.
   function void offer(input acq_peak_t candidate);
-    int near;
+    int rival;
     int slot;
-    near = -1;
+    rival = -1;
     foreach (peaks[k]) begin
-      if (near < 0 && longint'(quarter_distance(peaks[k].position, candidate.position)) <
+      if (rival < 0 && longint'(quarter_distance(peaks[k].position, candidate.position)) <
           NEAR_QUARTERS) begin
-        near = k;
+        rival = k;
       end
     end
-    if (near >= 0) begin
-      if (candidate.energy <= peaks[near].energy) return;
-      peaks.delete(near);
+    if (rival >= 0) begin
+      if (candidate.energy <= peaks[rival].energy) return;
+      peaks.delete(rival);
     end else if (peaks.size() == ACQ_PEAKS) begin
       if (candidate.energy <= peaks[ACQ_PEAKS-1].energy) return;
       void'(peaks.pop_back());
