@@ -175,19 +175,29 @@ word replaces a pending word that has not been presented and counts it in
 pending word is loaded for presentation becomes the next pending word and is
 not counted.
 
-The arbiter chooses the first pending channel after the one served last. The
-choice is registered, and the chosen channel's pending word is loaded into
-the output register on a later clock on which the output is empty or
-accepted. The chosen channel's row is read on the clock of the choice and
-again on every clock on which the load waits, and a word written on the clock
-of such a read is taken from a register instead. On that load the word is
-late when (i_index[ch] - A) mod 2^16 is below 2^15, with ``i_index`` the
-channel's next sample index. A late word is re-stamped to
-A = i_index[ch] + 256, counted in ``o_late_count``, and ``o_late_event``
-pulses on the clock on which the word is first presented. The output
-register is held until TREADY, so TDATA and TUSER never change while TVALID
-is high. TVALID is masked by the reset, so no word is offered on any clock of
-a reset.
+A word is loaded into the output register on every clock on which a word is
+pending and the output is empty or accepted. The load takes the first
+channel after the one presented last, in increasing channel number modulo
+``NUM_CHANNELS``, that has a word pending on that clock. Words that form
+while the output is held therefore take their turn, and a channel whose
+second word forms while its first is held waits behind every other pending
+channel. After reset the search starts at channel 0.
+
+The choice is a register, ``choice_ch_r``, loaded on every clock from the
+pending flags and the last presented channel as they will stand on the next
+clock. Both outcomes of the current load are arbitrated ahead, so TREADY
+only drives the final select. Its value on any clock is exactly the round-robin choice among
+the words pending on that clock, which the assertion ``a_choice_round_robin``
+checks. The row of the next choice is read on every clock, and a word
+written on the clock of the read is taken from a register instead.
+
+The late test is made on the load clock. The word is late when
+(i_index[ch] - A) mod 2^16 is below 2^15, with ``i_index`` the channel's next
+sample index. A late word is re-stamped to A = i_index[ch] + 256, counted in
+``o_late_count``, and ``o_late_event`` pulses on the clock on which the word
+is first presented. The output register is held until TREADY, so TDATA and
+TUSER never change while TVALID is high. TVALID is masked by the reset, so no
+word is offered on any clock of a reset.
 
 The word counters saturate at 65,535 and are cleared when the channel's AGC
 starts. A pending word of an earlier run is still sent after a restart.
@@ -230,10 +240,9 @@ a block's last sample is at ``i_head``.
    * - 13
      - Gain sum and saturation, loop state, apply index and word table writes
    * - 14
-     - Word pending, ``o_gain_wr`` written, ``o_sat_event``
+     - Word pending, ``o_gain_wr`` written, ``o_sat_event``, earliest load
+       into the output register
    * - 15
-     - Earliest load into the output register
-   * - 16
      - Earliest TVALID of the word
 
 1.8 Tables
@@ -273,7 +282,7 @@ table takes ``fakeregfile_32x46`` tiles, six in all.
    * - Gain word, ``u_word_ram`` in ``glj_agc_words``
      - A (16), g (16)
      - Apply stage 13, every block end
-     - Choice and every clock the load waits, the load
+     - Every clock for the next choice, the load
      - Distance 0, from a register
      - 1
 
@@ -477,7 +486,9 @@ The ports are listed in the following table.
 
 The unit tests are listed in the following table. All run in ``make test``.
 The word tests compare every word bit for bit with a model written from
-interface section 8 in double precision. A block whose exact level lies
+interface section 8 in double precision. The model also expects a load on
+every clock on which a word is pending and the output is free or accepted,
+and the round-robin choice among the words pending on that clock. A block whose exact level lies
 within 0.05 of a rounding boundary has its last sample nudged by the
 testbench before it is sent, so one rounded level is expected.
 
@@ -509,6 +520,11 @@ testbench before it is sent, so one rounded level is expected.
    * - ``agc_word_forward``
      - ``agc_same_channel`` with 12 trials on seed 2, in whose stalls a
        channel with a waiting word is chosen on the clock of its next word
+   * - ``agc_order``
+     - Directed order on channels 9 to 14 with 128-sample blocks and TREADY
+       low until every block has ended, the first word shown and held. Ends
+       9, 11, 10 give 9, 10, 11. Ends 9, 9, 10 and 9, 10, 9 give 9, 10, 9.
+       Ends 12, 3, 14 give 12, 14, 3.
    * - ``agc_random_macros``, ``agc_same_channel_macros``
      - ``agc_random`` and ``agc_same_channel`` with ``GLJ_MACROS``, the tables
        in the register file models, whose read data is unknown on a clock

@@ -39,17 +39,22 @@ module glj_agc_words
   // ==========================================================================
 
   logic       [NUM_CHANNELS-1:0] pending_r;
+  logic       [NUM_CHANNELS-1:0] arrival;
   gain_word_t                    new_word;
 
   logic                          load;
-  logic       [      ADDR_W-1:0] select_ch_r;
+  logic                          choice_valid_r;
+  logic       [      ADDR_W-1:0] choice_ch_r;
+
+  assign arrival  = i_word_valid ? (NUM_CHANNELS'(1) << i_ch) : '0;
+  assign new_word = '{apply_index: i_apply_index, gain: i_gain};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= '0;
     end else begin
       if (load) begin
-        pending_r[select_ch_r] <= 1'b0;
+        pending_r[choice_ch_r] <= 1'b0;
       end
       if (i_word_valid) begin
         pending_r[i_ch] <= 1'b1;
@@ -57,13 +62,11 @@ module glj_agc_words
     end
   end
 
-  assign new_word = '{apply_index: i_apply_index, gain: i_gain};
-
   // ==========================================================================
   // Round robin
   // ==========================================================================
 
-  // First pending channel after the last one served, wrapping
+  // First pending channel after the last one presented, wrapping
   function automatic logic [ADDR_W:0] next_pending(logic [NUM_CHANNELS-1:0] requests,
                                                    logic [ADDR_W-1:0] last);
     logic [ADDR_W:0] choice;
@@ -83,26 +86,33 @@ module glj_agc_words
     return choice;
   endfunction
 
-  logic              select_valid_r;
-  logic [ADDR_W-1:0] last_served_r;
-  logic [  ADDR_W:0] choice;
+  logic [NUM_CHANNELS-1:0] pending_kept;
+  logic [NUM_CHANNELS-1:0] pending_taken;
+  logic [      ADDR_W-1:0] last_served_r;
+  logic [        ADDR_W:0] choice_kept;
+  logic [        ADDR_W:0] choice_taken;
+  logic [        ADDR_W:0] choice_nxt;
 
-  assign choice = next_pending(pending_r, last_served_r);
+  // The choice is registered from the pending flags and last channel of the
+  // next clock, so it is made among the words pending when the output is free
+  // or accepted. Both outcomes of this clock's load are arbitrated ahead, so
+  // TREADY drives only the final select.
+  assign pending_kept  = pending_r | arrival;
+  assign pending_taken = (pending_r & ~(NUM_CHANNELS'(1) << choice_ch_r)) | arrival;
+  assign choice_kept   = next_pending(pending_kept, last_served_r);
+  assign choice_taken  = next_pending(pending_taken, choice_ch_r);
+  assign choice_nxt    = load ? choice_taken : choice_kept;
 
-  // The choice is registered one clock before the load to keep the arbiter
-  // out of the lateness path. A chosen channel stays pending until loaded.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      select_valid_r <= 1'b0;
-      select_ch_r    <= '0;
-      last_served_r  <= '0;
+      choice_valid_r <= 1'b0;
+      choice_ch_r    <= '0;
+      last_served_r  <= ADDR_W'(NUM_CHANNELS - 1);
     end else begin
+      choice_valid_r <= choice_nxt[ADDR_W];
+      choice_ch_r    <= choice_nxt[ADDR_W-1:0];
       if (load) begin
-        select_valid_r <= 1'b0;
-        last_served_r  <= select_ch_r;
-      end else if (!select_valid_r && choice[ADDR_W]) begin
-        select_valid_r <= 1'b1;
-        select_ch_r    <= choice[ADDR_W-1:0];
+        last_served_r <= choice_ch_r;
       end
     end
   end
@@ -111,17 +121,17 @@ module glj_agc_words
   // Pending word table
   // ==========================================================================
 
-  // The selected channel's word is read on the clock of the choice and again
-  // on every clock it waits, so the load sees every word written up to the
-  // clock before it. A word written on the clock of a read is forwarded.
+  // The row of the next choice is read on every clock, so the load sees every
+  // word written up to the clock before it. A word written on the clock of
+  // the read is forwarded.
   logic                    word_read;
   logic       [ADDR_W-1:0] word_read_ch;
   gain_word_t              ram_word;
   logic                    word_forward_r;
   gain_word_t              forward_word_r;
 
-  assign word_read    = select_valid_r || choice[ADDR_W];
-  assign word_read_ch = select_valid_r ? select_ch_r : choice[ADDR_W-1:0];
+  assign word_read    = choice_nxt[ADDR_W];
+  assign word_read_ch = choice_nxt[ADDR_W-1:0];
 
   glj_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
@@ -163,9 +173,9 @@ module glj_agc_words
   logic       [GAIN_INDEX_W-1:0] index_ahead;
   logic                          late;
 
-  assign load = select_valid_r && (!out_valid_r || m_axis_gain_tready);
+  assign load = choice_valid_r && (!out_valid_r || m_axis_gain_tready);
   assign load_word = word_forward_r ? forward_word_r : ram_word;
-  assign next_index = GAIN_INDEX_W'(i_index[select_ch_r]);
+  assign next_index = GAIN_INDEX_W'(i_index[choice_ch_r]);
   assign index_ahead = next_index - load_word.apply_index;
   assign late = !index_ahead[GAIN_INDEX_W-1];
 
@@ -185,7 +195,7 @@ module glj_agc_words
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      out_ch_r <= select_ch_r;
+      out_ch_r <= choice_ch_r;
       out_word_r.gain <= load_word.gain;
       out_word_r.apply_index <= late ? next_index + LEAD : load_word.apply_index;
     end
@@ -207,7 +217,7 @@ module glj_agc_words
   logic               replace;
 
   // A word chosen for loading on this clock is presented, not replaced
-  assign replace = i_word_valid && pending_r[i_ch] && !(load && (select_ch_r == i_ch));
+  assign replace = i_word_valid && pending_r[i_ch] && !(load && (choice_ch_r == i_ch));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -216,8 +226,8 @@ module glj_agc_words
         replaced_count_r[ch] <= '0;
       end
     end else begin
-      if (load && late && (late_count_r[select_ch_r] != COUNT_MAX)) begin
-        late_count_r[select_ch_r] <= late_count_r[select_ch_r] + 1'b1;
+      if (load && late && (late_count_r[choice_ch_r] != COUNT_MAX)) begin
+        late_count_r[choice_ch_r] <= late_count_r[choice_ch_r] + 1'b1;
       end
       if (replace && (replaced_count_r[i_ch] != COUNT_MAX)) begin
         replaced_count_r[i_ch] <= replaced_count_r[i_ch] + 1'b1;
@@ -244,16 +254,25 @@ module glj_agc_words
   a_word_or_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_word_valid && i_clear));
 
-  a_selected_pending :
+  a_choice_when_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) choice_valid_r == (pending_r != '0));
+
+  a_choice_round_robin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      select_valid_r |-> pending_r[select_ch_r]);
+      choice_valid_r |-> ({1'b1, choice_ch_r} == next_pending(
+      pending_r, last_served_r
+  )));
+
+  a_repeat_only_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (load && (choice_ch_r == last_served_r)) |-> (pending_r == (NUM_CHANNELS'(1) << choice_ch_r)));
 
   a_load_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> ($past(
       word_read
   ) && ($past(
       word_read_ch
-  ) == select_ch_r)));
+  ) == choice_ch_r)));
 
   a_word_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -264,11 +283,19 @@ module glj_agc_words
 
   c_word_forward_on_choice :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      !select_valid_r && word_read && i_word_valid && (i_ch == word_read_ch));
+      !choice_valid_r && word_read && i_word_valid && (i_ch == word_read_ch));
 
   c_word_forward_while_waiting :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      select_valid_r && !load && i_word_valid && (i_ch == select_ch_r));
+      choice_valid_r && !load && i_word_valid && (i_ch == choice_ch_r));
+
+  c_choice_moved_while_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      choice_valid_r && !load && (choice_nxt[ADDR_W-1:0] != choice_ch_r));
+
+  c_choice_on_accept :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      load && m_axis_gain_tvalid && m_axis_gain_tready);
 
   a_tvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -66,7 +66,8 @@ module tb_agc;
     MODE_RANDOM,
     MODE_BACKPRESSURE,
     MODE_LOOP,
-    MODE_SAME_CHANNEL
+    MODE_SAME_CHANNEL,
+    MODE_ORDER
   } mode_e;
 
   logic                          clk;
@@ -361,7 +362,7 @@ module tb_agc;
 
   // New block, new level, in open-loop modes
   function automatic void new_block_level(int ch);
-    if (trial.mode == MODE_LOOP) begin
+    if ((trial.mode == MODE_LOOP) || (trial.mode == MODE_ORDER)) begin
       return;
     end
     source_constant[ch] = ($urandom_range(3) == 0);
@@ -402,7 +403,8 @@ module tb_agc;
   block_t          blocks          [NUM_CHANNELS] [$];
   longint unsigned late_loads      [NUM_CHANNELS] [$];
   int              served_last;
-  longint unsigned served_load;
+  int              presented_order [           $];
+  bit              load_expected;
   longint unsigned sat_expected    [           $];
 
   int unsigned     block_count;
@@ -612,9 +614,10 @@ module tb_agc;
     logic [GAIN_INDEX_W-1:0] ahead;
     bit late;
 
-    expected_ch = round_robin_choice();
+    expected_ch = round_robin_choice(load_cycle);
     result.check(ch == expected_ch, $sformatf(
                  "round robin served ch %0d, expected ch %0d", ch, expected_ch));
+    presented_order.push_back(ch);
 
     // The word shown is the newest one pending on the load clock
     pick = -1;
@@ -659,32 +662,31 @@ module tb_agc;
                  "ch %0d: late event %0b, expected %0b", ch, late_seen, late));
 
     served_last = ch;
-    served_load = load_cycle;
   endfunction
 
-  // Round robin: the channel is chosen on the first clock after the last
-  // load on which any word is pending, as the first pending channel after the
-  // one served last.
-  function automatic int round_robin_choice();
-    longint unsigned pending_from [NUM_CHANNELS];
-    longint unsigned choice_cycle;
-    int              next;
-    choice_cycle = '1;
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      pending_from[ch] = '1;
-      if (last_delivered[ch] + 1 < words[ch].size()) begin
-        pending_from[ch] = words[ch][last_delivered[ch]+1].formed + 1;
-        if (pending_from[ch] < served_load + 1) pending_from[ch] = served_load + 1;
-        if (pending_from[ch] < choice_cycle) choice_cycle = pending_from[ch];
-      end
-    end
+  // A word formed on clock f is pending from clock f + 1 until its load
+  function automatic bit pending_on(int ch, longint unsigned load_cycle);
+    return word_waiting(ch) && (words[ch][last_delivered[ch]+1].formed + 1 <= load_cycle);
+  endfunction
+
+  // Round robin: on the clock on which the output is free or accepted, the
+  // first channel after the one served last with a word pending on that clock
+  function automatic int round_robin_choice(longint unsigned load_cycle);
+    int next;
     for (int offset = 1; offset <= NUM_CHANNELS; offset++) begin
       next = (served_last + offset) % NUM_CHANNELS;
-      if (pending_from[next] <= choice_cycle) begin
+      if (pending_on(next, load_cycle)) begin
         return next;
       end
     end
     return -1;
+  endfunction
+
+  function automatic bit any_pending_on(longint unsigned load_cycle);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (pending_on(ch, load_cycle)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Outputs of the clock before this edge
@@ -698,15 +700,22 @@ module tb_agc;
       previous_valid = 1'b0;
       previous_ready = 1'b0;
       previous_taken = 1'b0;
+      load_expected  = 1'b0;
       return;
     end
 
     new_word = gain_tvalid && !(previous_valid && !previous_ready);
+    result.check(new_word == load_expected, $sformatf(
+                 "new word %0b on cycle %0d, expected %0b", new_word, previous_cycle, load_expected
+                 ));
     if (new_word) begin
       check_presented(int'(gain_tuser), gain_tdata, late_event, previous_cycle - 1);
     end else begin
       result.check(!late_event, "late event without a new word");
     end
+
+    // A pending word is loaded on every clock on which the output is free or accepted
+    load_expected = (!gain_tvalid || gain_tready) && any_pending_on(previous_cycle);
     if (gain_tvalid && gain_tready && (trial.mode == MODE_LOOP)) begin
       accept_word(int'(gain_tuser), gain_tdata[31:GAIN_W], int'($signed(gain_tdata[GAIN_W-1:0])));
     end
@@ -851,8 +860,8 @@ module tb_agc;
     sat_expected.delete();
     stall_left  = 0;
     plan_active = 1'b0;
-    served_last = 0;
-    served_load = cycle;
+    served_last = NUM_CHANNELS - 1;
+    presented_order.delete();
   endfunction
 
   function automatic void configure();
@@ -943,16 +952,7 @@ module tb_agc;
         plan_cycle  = cycle + longint'(PLAN_OFFSET[$urandom_range(PLAN_OFFSETS-1)]);
       end
       model_sample(ch, sample, enable[ch], cycle);
-
-      in.valid = 1'b1;
-      in.sb.ch = CH_W'(ch);
-      in.sb.index = sample_index[ch];
-      in.sb.gen = GEN_W'($urandom());
-      in.sb.active = 1'($urandom());
-      in.sb.acq = 1'($urandom());
-      in.sb.agc_en = enable[ch];
-      in.sample = sample;
-      sample_index[ch]++;
+      in = head_sample(ch, sample);
     end
 
     // Gain stream backpressure: planned, random, with long stalls
@@ -969,6 +969,26 @@ module tb_agc;
       ready = traffic ? ($urandom_range(99) < trial.ready_percent) : 1'b1;
     end
 
+    drive_inputs(in, ready);
+  endtask
+
+  // Head word of a sample, which advances the channel's index
+  function automatic glj_head_t head_sample(int ch, glj_sample_t sample);
+    glj_head_t in;
+    in = '0;
+    in.valid = 1'b1;
+    in.sb.ch = CH_W'(ch);
+    in.sb.index = sample_index[ch];
+    in.sb.gen = GEN_W'($urandom());
+    in.sb.active = 1'($urandom());
+    in.sb.acq = 1'($urandom());
+    in.sb.agc_en = enable[ch];
+    in.sample = sample;
+    sample_index[ch]++;
+    return in;
+  endfunction
+
+  task automatic drive_inputs(glj_head_t in, bit ready);
     head <= in;
     gain_tready <= ready;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -985,6 +1005,123 @@ module tb_agc;
     monitor(cycle);
     rst_n <= !in_reset;
     drive_cycle(traffic);
+  endtask
+
+  // ==========================================================================
+  // Directed round-robin cases
+  // ==========================================================================
+
+  // Clocks from a block's last sample to its word being shown, with margin
+  localparam int ORDER_GAP = 40;
+
+  typedef struct {
+    string name;
+    int    ends[$];
+    int    expected[$];
+  } order_case_t;
+
+  // One clock of the directed cases: a sample of ch (none for -1)
+  task automatic order_cycle(int ch, bit ready);
+    glj_head_t   in;
+    glj_sample_t sample;
+    @(posedge clk);
+    cycle++;
+    monitor(cycle);
+    rst_n <= 1'b1;
+    in = '0;
+    if (ch >= 0) begin
+      sample = make_sample(ch);
+      if (model_count[ch] == (1 << block_log2_used()) - 1) begin
+        sample = nudge(ch, sample);
+      end
+      model_sample(ch, sample, enable[ch], cycle);
+      in = head_sample(ch, sample);
+    end
+    drive_inputs(in, ready);
+  endtask
+
+  // Block ends listed in ends[] happen in that order with TREADY low, the
+  // first word is shown and held, and TREADY is then raised. Every channel
+  // of the case is first brought one sample short of a block end, and a
+  // channel listed again ends its next block with 128 samples of its own.
+  task automatic run_order_case(order_case_t order);
+    bit ended[NUM_CHANNELS];
+
+    trial.mode = int'(MODE_ORDER);
+    trial.block_log2 = 7;
+    trial.kp = 64;
+    trial.ki = 0;
+    trial.setpoint = 4818;
+    trial.sat_limit = 16;
+    trial.attack_step = 192;
+    trial.gain_min = -32768;
+    trial.gain_max = 32767;
+    trial.sat_per_mille = 0;
+    settle_rule = SETTLE_NOT_CHECKED;
+
+    step(1'b0, 1'b1);
+    model_reset();
+    configure();
+    for (int count = 1; count < RESET_CYCLES; count++) begin
+      step(1'b0, 1'b1);
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      enable[ch] = 1'b0;
+      ended[ch]  = 1'b0;
+    end
+    // Constant envelope near the setpoint, so no block takes a step and
+    // realigns
+    foreach (order.ends[item]) begin
+      enable[order.ends[item]] = 1'b1;
+      source_constant[order.ends[item]] = 1'b1;
+    end
+
+    for (int count = 0; count < (1 << block_log2_used()) - 1; count++) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (enable[ch]) order_cycle(ch, 1'b0);
+      end
+    end
+    foreach (order.ends[item]) begin
+      if (ended[order.ends[item]]) begin
+        repeat (1 << block_log2_used()) order_cycle(order.ends[item], 1'b0);
+      end else begin
+        order_cycle(order.ends[item], 1'b0);
+      end
+      ended[order.ends[item]] = 1'b1;
+      repeat (ORDER_GAP) order_cycle(-1, 1'b0);
+      if (item == 0) begin
+        result.check((presented_order.size() == 1) && gain_tvalid, $sformatf(
+                     "%s: first word of ch %0d not shown", order.name, order.ends[0]));
+      end
+    end
+    repeat (ORDER_GAP) order_cycle(-1, 1'b1);
+
+    result.check(
+        presented_order == order.expected, $sformatf(
+        "%s: words shown for channels %p, expected %p", order.name, presented_order, order.expected
+        ));
+    check_trial_end();
+    $display("%s: channels %p", order.name, presented_order);
+  endtask
+
+  task automatic run_order_cases();
+    order_case_t order;
+    order.name = "later word ahead in turn";
+    order.ends = '{9, 11, 10};
+    order.expected = '{9, 10, 11};
+    run_order_case(order);
+    order.name = "second word behind another channel";
+    order.ends = '{9, 9, 10};
+    order.expected = '{9, 10, 9};
+    run_order_case(order);
+    order.name = "other channel first";
+    order.ends = '{9, 10, 9};
+    order.expected = '{9, 10, 9};
+    run_order_case(order);
+    order.name = "wrap past the last channel";
+    order.ends = '{12, 3, 14};
+    order.expected = '{12, 14, 3};
+    run_order_case(order);
   endtask
 
   task automatic run_trial(int trial_index);
@@ -1059,6 +1196,7 @@ module tb_agc;
       "backpressure": mode = MODE_BACKPRESSURE;
       "loop": mode = MODE_LOOP;
       "same_channel": mode = MODE_SAME_CHANNEL;
+      "order": mode = MODE_ORDER;
       default: mode = MODE_RANDOM;
     endcase
     if (!$value$plusargs("trials=%d", trials)) begin
@@ -1084,8 +1222,12 @@ module tb_agc;
     end
     rst_n = 1'b0;
 
-    for (int trial_index = 0; trial_index < trials; trial_index++) begin
-      run_trial(trial_index);
+    if (mode == MODE_ORDER) begin
+      run_order_cases();
+    end else begin
+      for (int trial_index = 0; trial_index < trials; trial_index++) begin
+        run_trial(trial_index);
+      end
     end
 
     result.check(axi_violations == 0, $sformatf(

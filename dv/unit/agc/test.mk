@@ -47,3 +47,10 @@ agc_same_channel_macros_TOP := tb_agc
 agc_same_channel_macros_FILES := dv/unit/agc/files.f rtl/macros/macros.f dv/unit/agc/tb_agc.sv
 agc_same_channel_macros_FLAGS := $(AGC_MACRO_FLAGS)
 agc_same_channel_macros_ARGS := +mode=same_channel +trials=6
+
+# Directed round-robin order after stalls
+TESTS += agc_order
+
+agc_order_TOP := tb_agc
+agc_order_FILES := dv/unit/agc/files.f dv/unit/agc/tb_agc.sv
+agc_order_ARGS := +mode=order
