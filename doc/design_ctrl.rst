@@ -197,10 +197,10 @@ configuration writes, START_AT and START_ACQ need idle or lost, STOP needs
 any state but idle. The state check is the one check that cannot be made
 ahead, because a report on the wait clock can still move the channel to idle
 or lost. It reads the state flops. The write strobes, the table writes, the
-commands to the channel states, the start queue and the acquisition queue,
-and ``pslverr`` are formed from the due registers and this check. No path
-runs from an APB input to them, and a START_ACQ reaches the queue of
-``glj_ctrl_acq`` from flops. The APB inputs drive only the setup decode, the
+commands to the channel states, the start queue and the acquisition queue
+are formed from the due registers and this check. No path runs from an APB
+input to them, and a START_ACQ reaches the queue of ``glj_ctrl_acq`` from
+flops. The APB inputs drive only the setup decode, the
 table reads issued on the setup clock and the write test of re-acquisition
 (section 2.3). On the completing clock they are compared with the registers
 by assertions. A cover property (``c_start_after_state_change``) records a
@@ -209,6 +209,20 @@ START_AT or START_ACQ whose channel was moved by a report on the wait clock.
 A refused write has no effect. A write reaches the tables on its completing
 clock, and the next access cannot read before the clock after, so APB always
 reads what it has written.
+
+An access whose setup clock fell in a reset reaches the block as an access
+clock with neither ``complete_r`` nor ``wait_r`` set, because the reset has
+cleared both and the master holds ``psel`` and ``penable`` through it. Such a
+stray access is answered on that clock with ``pready`` and ``pslverr`` high.
+The due registers are clear from the reset, so it has no effect, and
+``prdata_r`` is still zero. ``pslverr`` is therefore the due registers' error
+or'ed with ``psel`` and ``penable`` of the stray access, which is the one path
+from an APB input to an APB output besides the reset term of ``pready``. An
+access set up on the first clock after a reset is decoded as usual. The
+assertions ``a_stray_only_before_setup``, ``a_stray_refused`` and
+``a_stray_no_effect`` check that a stray access occurs only before the first
+setup after a reset, is refused with read data zero and writes nothing, and
+``a_access_completes`` checks that every other completion was predicted.
 
 The rules below refine the interface where it leaves a choice.
 
@@ -237,6 +251,10 @@ The rules below refine the interface where it leaves a choice.
    * - Register field written with a value outside its documented range
        (INTERVAL_N, AGC_BLOCK_LOG2)
      - Stored as written. INTERVAL_N is checked at START_AT.
+   * - Access held by the master across a reset that covered its setup or
+       access clock
+     - PREADY on the first clock after the reset, PSLVERR, read data zero,
+       no effect, for every address
 
 2.3 Channel states
 ------------------
@@ -699,7 +717,12 @@ written from the interface and run with assertions on.
        command's channel meet its access: a lock loss and a start refusal on
        the wait clock of START_AT (start accepted), a lock loss on its
        completing clock (start refused, loss kept) and a lock loss on the
-       completing clock of STOP (loss dropped). ``ctrl`` uses 8 channels and
+       completing clock of STOP (loss dropped). Accesses held by the master
+       across a reset of 1 to 3 clocks on their access clock (a write and a
+       read of IRQ_ENABLE) or on the wait clock and the clock after it (a
+       START_AT write and a CH_PERIOD read) must be refused on the first clock
+       after the reset with read data zero and without effect, and a write set
+       up on that clock must be carried out. ``ctrl`` uses 8 channels and
        ``ctrl_32`` the full 32.
    * - ``ctrl``, ``ctrl_32`` (acquisition)
      - A ``glj_acq`` model answers commands with planned results. START_ACQ

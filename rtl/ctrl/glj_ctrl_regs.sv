@@ -332,6 +332,7 @@ module glj_ctrl_regs
   logic       start_accept;
   logic       start_acq_accept;
   logic       stop_accept;
+  logic       stray_access;
 
   assign access_state = i_state[ch_r];
   assign access_startable = (access_state == STATE_IDLE) || (access_state == STATE_LOST);
@@ -346,9 +347,14 @@ module glj_ctrl_regs
   assign cmd_write = start_accept || start_acq_accept || stop_accept;
   assign apb_write = reg_write_due_r || cfg_write || cmd_write;
 
+  // An access clock with neither a setup nor a wait clock before it belongs
+  // to an access whose setup fell in a reset. No register holds its decode,
+  // so it is refused at once, with the read data still zero from the reset.
+  assign stray_access = access && !wait_r && !complete_r;
+
   assign prdata = prdata_r;
   assign pready = i_rst_n && !wait_r;
-  assign pslverr = complete_r && (static_error_r || state_error);
+  assign pslverr = (complete_r && (static_error_r || state_error)) || stray_access;
 
   // ==========================================================================
   // Global registers
@@ -641,8 +647,34 @@ module glj_ctrl_regs
   a_complete_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) complete_r |-> (access && pready));
 
+  // Setups seen since the reset, for the stray access rule
+  logic setup_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_seen_r <= 1'b0;
+    end else if (setup) begin
+      setup_seen_r <= 1'b1;
+    end
+  end
+
   a_access_completes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && pready) |-> complete_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (access && pready && setup_seen_r) |-> complete_r);
+
+  a_stray_only_before_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stray_access |-> !setup_seen_r);
+
+  a_stray_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stray_access |-> (pready && pslverr && (prdata == '0)));
+
+  a_stray_no_effect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stray_access |-> !(apb_write || cfg_wr.valid || cmd_write || (irq_clear != '0)));
+
+  c_stray_access :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stray_access);
 
   a_write_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

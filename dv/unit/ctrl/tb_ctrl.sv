@@ -1409,11 +1409,7 @@ module tb_ctrl #(
     drain_records("STOP against a loss");
   endtask
 
-  task automatic apply_reset();
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+  function automatic void model_reset();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       model_state[ch] = ST_IDLE;
       model_gen[ch]   = 0;
@@ -1421,6 +1417,121 @@ module tb_ctrl #(
     end
     expected.delete();
     received.delete();
+  endfunction
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+  endtask
+
+  // ==========================================================================
+  // APB access held across a reset
+  // ==========================================================================
+
+  // The master sets up an access and holds it until PREADY, while the block
+  // is reset for length clocks from the access clock given by offset (0 the
+  // first access clock, 1 the clock after a wait clock). The block never saw
+  // the setup, so the first clock after the reset must refuse the access.
+  task automatic held_across_reset(input bit write, input int addr, input int unsigned data,
+                                   input int offset, input int length);
+    string what;
+    what = $sformatf(
+        "%s %h held across a reset of %0d clocks from access clock %0d",
+        write ? "write" : "read",
+        addr,
+        length,
+        offset
+    );
+    @(negedge clk);
+    paddr   = 12'(addr);
+    pwrite  = write;
+    pwdata  = write ? data : 0;
+    pstrb   = write ? 4'hF : 4'h0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (offset) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (length) @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+    #0.5;
+    result.check((pready === 1'b1) && (pslverr === 1'b1), $sformatf(
+                 "%s: pready %b pslverr %b on the first clock after it", what, pready, pslverr));
+    if (!write) begin
+      result.check(prdata === '0, $sformatf("%s: read data %h", what, prdata));
+    end
+    @(posedge clk);
+    #0.1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // An access set up on the first clock after a reset is an ordinary one
+  task automatic write_after_reset(input int addr, input int unsigned data);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+    paddr   = 12'(addr);
+    pwrite  = 1'b1;
+    pwdata  = data;
+    pstrb   = 4'hF;
+    psel    = 1'b1;
+    penable = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.5;
+    result.check(
+        (pready === 1'b1) && (pslverr === 1'b0), $sformatf(
+        "write %h on the first clock after a reset: pready %b pslverr %b", addr, pready, pslverr));
+    @(posedge clk);
+    #0.1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic phase_reset_in_access();
+    ChannelConfig cfg;
+    int arms_before;
+    int jumps_before;
+
+    cfg = new();
+    void'(cfg.randomize());
+    for (int length = 1; length <= 3; length++) begin
+      write_reg(IRQ_ENABLE, 'hFF);
+      held_across_reset(1'b1, IRQ_ENABLE, 'h0F, 0, length);
+      expect_reg(IRQ_ENABLE, 0, "IRQ_ENABLE after a write held across a reset");
+
+      write_reg(IRQ_ENABLE, 'hFF);
+      held_across_reset(1'b0, IRQ_ENABLE, 0, 0, length);
+      expect_reg(IRQ_ENABLE, 0, "IRQ_ENABLE after a read held across a reset");
+
+      // Accesses with a wait state, reset on the wait clock or on the clock after it
+      for (int offset = 0; offset <= 1; offset++) begin
+        program_channel(1, cfg);
+        arms_before  = arm_log.size();
+        jumps_before = jump_log.size();
+        held_across_reset(1'b1, ch_addr(1, CH_COMMAND), CMD_START_AT, offset, length);
+        repeat (ARM_TIMEOUT) @(negedge clk);
+        result.check((arm_log.size() == arms_before) && (jump_log.size() == jumps_before),
+                     "START_AT held across a reset reached the start sequence");
+        check_status(1, "after a START_AT held across a reset");
+
+        write_reg(ch_addr(1, CH_PERIOD), cfg.period);
+        held_across_reset(1'b0, ch_addr(1, CH_PERIOD), 0, offset, length);
+        expect_reg(ch_addr(1, CH_PERIOD), 0, "CH_PERIOD after a read held across a reset");
+      end
+    end
+
+    write_after_reset(IRQ_ENABLE, 'h0F);
+    expect_reg(IRQ_ENABLE, 'h0F, "IRQ_ENABLE written on the first clock after a reset");
+    write_reg(IRQ_ENABLE, 0);
   endtask
 
   `include "tb_ctrl_acq.svh"
@@ -1500,6 +1611,7 @@ module tb_ctrl #(
       phase_acq_refused_handoff();
     end
     phase_command_races();
+    phase_reset_in_access();
 
     // Reset while a channel runs, then a start from the first clock
     void'(cfg.randomize());
