@@ -928,15 +928,25 @@ module tb_agc;
     int ch;
     bit ready;
     bit plan_candidate;
+    bit have_sample;
 
     in = '0;
-    if (traffic && ($urandom_range(99) >= trial.idle_percent)) begin
-      ch = ($urandom_range(99) < trial.run_percent) ? int'(last_channel) :
-          int'($urandom_range(trial.channel_span - 1));
-      last_channel = ch;
-      if ($urandom_range(999) < trial.toggle_per_mille) begin
-        enable[ch] = !enable[ch];
+    if (mode == MODE_ORDER) begin
+      ch = order_channel;
+      have_sample = traffic && (ch >= 0);
+    end else begin
+      have_sample = traffic && ($urandom_range(99) >= trial.idle_percent);
+      if (have_sample) begin
+        ch = ($urandom_range(99) < trial.run_percent) ? int'(last_channel) :
+            int'($urandom_range(trial.channel_span - 1));
+        last_channel = ch;
+        if ($urandom_range(999) < trial.toggle_per_mille) begin
+          enable[ch] = !enable[ch];
+        end
       end
+    end
+
+    if (have_sample) begin
       sample = make_sample(ch);
       if (enable[ch] && model_running[ch] &&
           (model_count[ch] == (1 << block_log2_used()) - 1)) begin
@@ -955,8 +965,10 @@ module tb_agc;
       in = head_sample(ch, sample);
     end
 
-    // Gain stream backpressure: planned, random, with long stalls
-    if (plan_active) begin
+    // Gain stream backpressure: directed, planned, random, with long stalls
+    if (mode == MODE_ORDER) begin
+      ready = traffic ? order_ready : 1'b1;
+    end else if (plan_active) begin
       ready = (cycle == plan_cycle);
       plan_active = (cycle < plan_cycle);
     end else if (stall_left != 0) begin
@@ -1020,32 +1032,22 @@ module tb_agc;
     int    expected[$];
   } order_case_t;
 
-  // One clock of the directed cases: a sample of ch (none for -1)
-  task automatic order_cycle(int ch, bit ready);
-    glj_head_t   in;
-    glj_sample_t sample;
-    @(posedge clk);
-    cycle++;
-    monitor(cycle);
-    rst_n <= 1'b1;
-    in = '0;
-    if (ch >= 0) begin
-      sample = make_sample(ch);
-      if (model_count[ch] == (1 << block_log2_used()) - 1) begin
-        sample = nudge(ch, sample);
-      end
-      model_sample(ch, sample, enable[ch], cycle);
-      in = head_sample(ch, sample);
-    end
-    drive_inputs(in, ready);
-  endtask
+  // Sample channel (none for -1) and TREADY of the directed clock
+  int order_channel;
+  bit order_ready;
 
   // Block ends listed in ends[] happen in that order with TREADY low, the
   // first word is shown and held, and TREADY is then raised. Every channel
   // of the case is first brought one sample short of a block end, and a
   // channel listed again ends its next block with 128 samples of its own.
+  // The clocks are planned first and driven from one loop, which keeps the
+  // timed tasks to one call site each.
   task automatic run_order_case(order_case_t order);
-    bit ended[NUM_CHANNELS];
+    bit in_case     [NUM_CHANNELS];
+    bit ended       [NUM_CHANNELS];
+    int plan_channel[           $];
+    bit plan_ready  [           $];
+    int shown_check;
 
     trial.mode = int'(MODE_ORDER);
     trial.block_log2 = 7;
@@ -1059,42 +1061,65 @@ module tb_agc;
     trial.sat_per_mille = 0;
     settle_rule = SETTLE_NOT_CHECKED;
 
-    step(1'b0, 1'b1);
-    model_reset();
-    configure();
-    for (int count = 1; count < RESET_CYCLES; count++) begin
-      step(1'b0, 1'b1);
-    end
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      enable[ch] = 1'b0;
-      ended[ch]  = 1'b0;
+      in_case[ch] = 1'b0;
+      ended[ch]   = 1'b0;
     end
-    // Constant envelope near the setpoint, so no block takes a step and
-    // realigns
     foreach (order.ends[item]) begin
-      enable[order.ends[item]] = 1'b1;
-      source_constant[order.ends[item]] = 1'b1;
+      in_case[order.ends[item]] = 1'b1;
     end
 
+    // Plan, after the reset clocks
+    repeat (RESET_CYCLES) begin
+      plan_channel.push_back(-2);
+      plan_ready.push_back(1'b1);
+    end
     for (int count = 0; count < (1 << block_log2_used()) - 1; count++) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        if (enable[ch]) order_cycle(ch, 1'b0);
+        if (in_case[ch]) begin
+          plan_channel.push_back(ch);
+          plan_ready.push_back(1'b0);
+        end
       end
     end
+    shown_check = -1;
     foreach (order.ends[item]) begin
-      if (ended[order.ends[item]]) begin
-        repeat (1 << block_log2_used()) order_cycle(order.ends[item], 1'b0);
-      end else begin
-        order_cycle(order.ends[item], 1'b0);
+      repeat (ended[order.ends[item]] ? (1 << block_log2_used()) : 1) begin
+        plan_channel.push_back(order.ends[item]);
+        plan_ready.push_back(1'b0);
       end
       ended[order.ends[item]] = 1'b1;
-      repeat (ORDER_GAP) order_cycle(-1, 1'b0);
-      if (item == 0) begin
+      repeat (ORDER_GAP) begin
+        plan_channel.push_back(-1);
+        plan_ready.push_back(1'b0);
+      end
+      if (item == 0) shown_check = plan_channel.size();
+    end
+    repeat (ORDER_GAP) begin
+      plan_channel.push_back(-1);
+      plan_ready.push_back(1'b1);
+    end
+
+    // Drive
+    foreach (plan_channel[slot]) begin
+      if (slot == shown_check) begin
         result.check((presented_order.size() == 1) && gain_tvalid, $sformatf(
                      "%s: first word of ch %0d not shown", order.name, order.ends[0]));
       end
+      order_channel = plan_channel[slot];
+      order_ready   = plan_ready[slot];
+      step(order_channel != -2, order_channel == -2);
+      // Constant envelope near the setpoint, so no block takes a step and
+      // realigns
+      if (slot == 0) begin
+        model_reset();
+        configure();
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          enable[ch] = in_case[ch];
+          source_constant[ch] = in_case[ch];
+        end
+      end
     end
-    repeat (ORDER_GAP) order_cycle(-1, 1'b1);
 
     result.check(
         presented_order == order.expected, $sformatf(
@@ -1105,23 +1130,22 @@ module tb_agc;
   endtask
 
   task automatic run_order_cases();
-    order_case_t order;
-    order.name = "later word ahead in turn";
-    order.ends = '{9, 11, 10};
-    order.expected = '{9, 10, 11};
-    run_order_case(order);
-    order.name = "second word behind another channel";
-    order.ends = '{9, 9, 10};
-    order.expected = '{9, 10, 9};
-    run_order_case(order);
-    order.name = "other channel first";
-    order.ends = '{9, 10, 9};
-    order.expected = '{9, 10, 9};
-    run_order_case(order);
-    order.name = "wrap past the last channel";
-    order.ends = '{12, 3, 14};
-    order.expected = '{12, 14, 3};
-    run_order_case(order);
+    order_case_t cases[4];
+    cases[0].name = "later word ahead in turn";
+    cases[0].ends = '{9, 11, 10};
+    cases[0].expected = '{9, 10, 11};
+    cases[1].name = "second word behind another channel";
+    cases[1].ends = '{9, 9, 10};
+    cases[1].expected = '{9, 10, 9};
+    cases[2].name = "other channel first";
+    cases[2].ends = '{9, 10, 9};
+    cases[2].expected = '{9, 10, 9};
+    cases[3].name = "wrap past the last channel";
+    cases[3].ends = '{12, 3, 14};
+    cases[3].expected = '{12, 14, 3};
+    foreach (cases[item]) begin
+      run_order_case(cases[item]);
+    end
   endtask
 
   task automatic run_trial(int trial_index);
