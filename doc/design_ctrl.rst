@@ -210,19 +210,21 @@ A refused write has no effect. A write reaches the tables on its completing
 clock, and the next access cannot read before the clock after, so APB always
 reads what it has written.
 
-An access whose setup clock fell in a reset reaches the block as an access
-clock with neither ``complete_r`` nor ``wait_r`` set, because the reset has
-cleared both and the master holds ``psel`` and ``penable`` through it. Such a
-stray access is answered on that clock with ``pready`` and ``pslverr`` high.
-The due registers are clear from the reset, so it has no effect, and
-``prdata_r`` is still zero. ``pslverr`` is therefore the due registers' error
-or'ed with ``psel`` and ``penable`` of the stray access, which is the one path
-from an APB input to an APB output besides the reset term of ``pready``. An
-access set up on the first clock after a reset is decoded as usual. The
-assertions ``a_stray_only_before_setup``, ``a_stray_refused`` and
-``a_stray_no_effect`` check that a stray access occurs only before the first
-setup after a reset, is refused with read data zero and writes nothing, and
-``a_access_completes`` checks that every other completion was predicted.
+A reset that meets an access clears ``complete_r``, ``wait_r`` and the due
+registers. When the master holds ``psel`` and ``penable`` through the reset,
+the first clock after it is an access clock with neither ``complete_r`` nor
+``wait_r`` set, whether the reset began on the setup clock, the access clock
+or the wait clock. Such a stray access is answered on that clock with
+``pready`` and ``pslverr`` high. It has no effect, because the due registers
+are clear, and a read returns zero, because ``prdata_r`` still holds its reset
+value. The stray term adds a path from ``psel`` and ``penable`` to
+``pslverr``, the only path from an APB input to an APB output besides the
+reset term of ``pready``. An access set up on the first clock after a reset
+is decoded as usual. The assertions ``a_stray_only_before_setup``,
+``a_stray_refused`` and ``a_stray_no_effect`` check that a stray access
+occurs only before the first setup after a reset, is refused with read data
+zero and writes nothing, and ``a_access_completes`` checks that every other
+completion was predicted.
 
 The rules below refine the interface where it leaves a choice.
 
@@ -718,11 +720,11 @@ written from the interface and run with assertions on.
        the wait clock of START_AT (start accepted), a lock loss on its
        completing clock (start refused, loss kept) and a lock loss on the
        completing clock of STOP (loss dropped). Accesses held by the master
-       across a reset of 1 to 3 clocks on their access clock (a write and a
-       read of IRQ_ENABLE) or on the wait clock and the clock after it (a
-       START_AT write and a CH_PERIOD read) must be refused on the first clock
-       after the reset with read data zero and without effect, and a write set
-       up on that clock must be carried out. ``ctrl`` uses 8 channels and
+       across a reset of 1 to 3 clocks from their setup or access clock (a
+       write and a read of IRQ_ENABLE) or from the wait clock or the clock
+       after it (a START_AT write and a CH_PERIOD read) must be refused on the
+       first clock after the reset with read data zero and without effect,
+       and a write set up on that clock must be carried out. ``ctrl`` uses 8 channels and
        ``ctrl_32`` the full 32.
    * - ``ctrl``, ``ctrl_32`` (acquisition)
      - A ``glj_acq`` model answers commands with planned results. START_ACQ

@@ -347,9 +347,9 @@ module glj_ctrl_regs
   assign cmd_write = start_accept || start_acq_accept || stop_accept;
   assign apb_write = reg_write_due_r || cfg_write || cmd_write;
 
-  // An access clock with neither a setup nor a wait clock before it belongs
-  // to an access whose setup fell in a reset. No register holds its decode,
-  // so it is refused at once, with the read data still zero from the reset.
+  // An access clock with nothing registered for it follows a reset that met
+  // an access the master held through it. No register holds its decode, so
+  // it is refused at once, with the read data still zero from the reset.
   assign stray_access = access && !wait_r && !complete_r;
 
   assign prdata = prdata_r;

@@ -1432,31 +1432,34 @@ module tb_ctrl #(
   // ==========================================================================
 
   // The master sets up an access and holds it until PREADY, while the block
-  // is reset for length clocks from the access clock given by offset (0 the
-  // first access clock, 1 the clock after a wait clock). The block never saw
-  // the setup, so the first clock after the reset must refuse the access.
+  // is reset for length clocks from clock start of the access (0 the setup
+  // clock, 1 the first access clock, 2 the clock after a wait clock). The
+  // block never saw the setup, so the first clock after the reset must refuse
+  // the access.
   task automatic held_across_reset(input bit write, input int addr, input int unsigned data,
-                                   input int offset, input int length);
+                                   input int start, input int length);
     string what;
     what = $sformatf(
-        "%s %h held across a reset of %0d clocks from access clock %0d",
+        "%s %h held across a reset of %0d clocks from its clock %0d",
         write ? "write" : "read",
         addr,
         length,
-        offset
+        start
     );
-    @(negedge clk);
-    paddr   = 12'(addr);
-    pwrite  = write;
-    pwdata  = write ? data : 0;
-    pstrb   = write ? 4'hF : 4'h0;
-    psel    = 1'b1;
-    penable = 1'b0;
-    @(negedge clk);
-    penable = 1'b1;
-    repeat (offset) @(negedge clk);
-    rst_n = 1'b0;
-    repeat (length) @(negedge clk);
+    for (int clock = 0; clock <= start + length; clock++) begin
+      @(negedge clk);
+      if (clock == 0) begin
+        paddr   = 12'(addr);
+        pwrite  = write;
+        pwdata  = write ? data : 0;
+        pstrb   = write ? 4'hF : 4'h0;
+        psel    = 1'b1;
+        penable = 1'b0;
+      end else begin
+        penable = 1'b1;
+      end
+      if (clock == start) rst_n = 1'b0;
+    end
     rst_n = 1'b1;
     model_reset();
     #0.5;
@@ -1504,27 +1507,30 @@ module tb_ctrl #(
     cfg = new();
     void'(cfg.randomize());
     for (int length = 1; length <= 3; length++) begin
-      write_reg(IRQ_ENABLE, 'hFF);
-      held_across_reset(1'b1, IRQ_ENABLE, 'h0F, 0, length);
-      expect_reg(IRQ_ENABLE, 0, "IRQ_ENABLE after a write held across a reset");
+      // Reset from the setup clock or from the access clock
+      for (int start = 0; start <= 1; start++) begin
+        write_reg(IRQ_ENABLE, 'hFF);
+        held_across_reset(1'b1, IRQ_ENABLE, 'h0F, start, length);
+        expect_reg(IRQ_ENABLE, 0, "IRQ_ENABLE after a write held across a reset");
 
-      write_reg(IRQ_ENABLE, 'hFF);
-      held_across_reset(1'b0, IRQ_ENABLE, 0, 0, length);
-      expect_reg(IRQ_ENABLE, 0, "IRQ_ENABLE after a read held across a reset");
+        write_reg(IRQ_ENABLE, 'hFF);
+        held_across_reset(1'b0, IRQ_ENABLE, 0, start, length);
+        expect_reg(IRQ_ENABLE, 0, "IRQ_ENABLE after a read held across a reset");
+      end
 
-      // Accesses with a wait state, reset on the wait clock or on the clock after it
-      for (int offset = 0; offset <= 1; offset++) begin
+      // Accesses with a wait state, reset from the wait clock or from the clock after it
+      for (int start = 1; start <= 2; start++) begin
         program_channel(1, cfg);
         arms_before  = arm_log.size();
         jumps_before = jump_log.size();
-        held_across_reset(1'b1, ch_addr(1, CH_COMMAND), CMD_START_AT, offset, length);
+        held_across_reset(1'b1, ch_addr(1, CH_COMMAND), CMD_START_AT, start, length);
         repeat (ARM_TIMEOUT) @(negedge clk);
         result.check((arm_log.size() == arms_before) && (jump_log.size() == jumps_before),
                      "START_AT held across a reset reached the start sequence");
         check_status(1, "after a START_AT held across a reset");
 
         write_reg(ch_addr(1, CH_PERIOD), cfg.period);
-        held_across_reset(1'b0, ch_addr(1, CH_PERIOD), 0, offset, length);
+        held_across_reset(1'b0, ch_addr(1, CH_PERIOD), 0, start, length);
         expect_reg(ch_addr(1, CH_PERIOD), 0, "CH_PERIOD after a read held across a reset");
       end
     end
