@@ -21,7 +21,9 @@ module glj_freq_input
 
   localparam int CH_ADDR_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int SEG_FIFO_DEPTH = 32;
-  localparam int META_FIFO_DEPTH = 16;
+  // A segment's fields wait about 26 clocks for its late vector, so at most
+  // nine segments are in flight at one issue every three clocks
+  localparam int META_FIFO_DEPTH = 12;
   localparam int META_W = $bits(glj_freq_meta_t);
   localparam int VEC_W = $bits(glj_freq_vec_e);
   localparam int DIFF_W = ACC_W + 1;
@@ -134,19 +136,6 @@ module glj_freq_input
   // Timing residual operands
   // ==========================================================================
 
-  function automatic logic signed [RHO_OP_W-1:0] scale_down(logic signed [DIFF_W-1:0] value);
-    logic signed [DIFF_W:0] rounded;
-    logic signed [DIFF_W:0] limit;
-    rounded = ((DIFF_W + 1)'(value) + (DIFF_W + 1)'(1 << (RHO_SHIFT - 1))) >>> RHO_SHIFT;
-    limit   = (DIFF_W + 1)'({1'b0, {(RHO_OP_W - 1) {1'b1}}});
-    if (rounded > limit) begin
-      return RHO_OP_W'(limit);
-    end else if (rounded < ~limit) begin
-      return RHO_OP_W'(~limit);
-    end
-    return RHO_OP_W'(rounded);
-  endfunction
-
   glj_freq_meta_t meta_in;
 
   always_comb begin
@@ -161,10 +150,10 @@ module glj_freq_input
     meta_in.mid_time        = issued_r.mid_time;
     meta_in.mid_chip        = issued_r.mid_chip;
     meta_in.sat             = issued_r.sat;
-    meta_in.prompt_i        = scale_down(DIFF_W'(issued_r.prompt.i));
-    meta_in.prompt_q        = scale_down(DIFF_W'(issued_r.prompt.q));
-    meta_in.diff_i          = scale_down(diff_i_r);
-    meta_in.diff_q          = scale_down(diff_q_r);
+    meta_in.prompt_i        = RHO_OP_W'(issued_r.prompt.i);
+    meta_in.prompt_q        = RHO_OP_W'(issued_r.prompt.q);
+    meta_in.diff_i          = diff_i_r;
+    meta_in.diff_q          = diff_q_r;
   end
 
   // ==========================================================================

@@ -28,10 +28,9 @@ package glj_freq_pkg;
   // Pull-in error in NCO units is the 16-bit phase step times 2^7
   localparam int PULLIN_ERR_SHIFT = PHASE_W - 9 - ANGLE_W;
 
-  // Timing residual operands, the 28-bit sums and L - E after a rounded
-  // right shift and saturated to 22 bits, and their sums over an interval
-  localparam int RHO_SHIFT = 6;
-  localparam int RHO_OP_W = 22;
+  // Timing residual operands, the exact prompt sum and L - E, and their
+  // sums over an interval
+  localparam int RHO_OP_W = ACC_W + 1;
   localparam int RHO_PROD_W = 2 * RHO_OP_W;
   localparam int RHO_SUM_W = RHO_PROD_W + 1 + INTERVAL_W;
 
