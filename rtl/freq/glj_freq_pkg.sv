@@ -118,34 +118,6 @@ package glj_freq_pkg;
     logic first_interval;
   } glj_freq_snapshot_t;
 
-  // Finalisation steps, in order
-  typedef enum logic [4:0] {
-    FIN_IDLE,
-    FIN_LOAD,
-    FIN_SCALE_SUM,
-    FIN_NUMERATOR,
-    FIN_SLOPE,
-    FIN_SLOPE_SHIFT,
-    FIN_SLOPE_ROUND,
-    FIN_RATIO,
-    FIN_RHO,
-    FIN_TIME,
-    FIN_MEAN,
-    FIN_BASE,
-    FIN_SPAN,
-    FIN_OFFSET,
-    FIN_RESIDUAL,
-    FIN_ROUND,
-    FIN_VALUE,
-    FIN_MAGNITUDE,
-    FIN_WRAP,
-    FIN_PHASE,
-    FIN_FREQ_BASE,
-    FIN_FREQ,
-    FIN_FLL,
-    FIN_EMIT
-  } glj_freq_fin_state_e;
-
   // Reciprocal table, 12 / (N (N^2 - 1)) = mantissa * 2^-exponent
   localparam int RECIP_MANT_W = 32;
   localparam int RECIP_EXP_W = 6;
@@ -169,6 +141,71 @@ package glj_freq_pkg;
     logic signed [FLL_ERR_W-1:0] err;
     logic clear;
   } glj_freq_fll_request_t;
+
+  // Record lane beat in clocks
+  localparam int FIN_BEAT = 8;
+  localparam int FIN_BEAT_W = $clog2(FIN_BEAT);
+
+  // Interval identity carried down the slope lane
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    logic [GEN_W-1:0] gen;
+    logic [UNIT_W-1:0] interval_unit;
+    logic [INTERVAL_W-1:0] segments;
+    logic first_interval;
+  } glj_fin_tag_t;
+
+  // Snapshot fields queued for the record lane
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    logic [GEN_W-1:0] gen;
+    logic [UNIT_W-1:0] interval_unit;
+    logic [INTERVAL_W-1:0] segments;
+    logic [RHO_SUM_W-1:0] sum_cross;
+    logic [RHO_SUM_W-1:0] sum_power;
+    logic [SUM_W-1:0] sum_dt;
+    logic [SEG_TIME_W-1:0] t_first;
+    logic [SEG_TIME_W-1:0] t_mid;
+    logic [CHIP_W-1:0] c_mid;
+    logic [MAG_SUM_W-1:0] sum_mag;
+    logic sat;
+    logic code_lock;
+  } glj_fin_entry_t;
+
+  // Interval identity carried down the record lane
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    logic [GEN_W-1:0] gen;
+    logic [UNIT_W-1:0] interval_unit;
+    logic [INTERVAL_W-1:0] segments;
+    logic [INDEX_W-1:0] ref_index;
+    logic sat;
+    logic code_lock;
+  } glj_fin_id_t;
+
+  // Slope lane result, one row per channel
+  typedef struct packed {
+    logic [REC_FREQ_W-1:0] freq;
+    logic freq_lock;
+    logic [CHIP_W-1:0] period;
+  } glj_fin_slope_t;
+
+  // Record lane contents ahead of the code phase and behind it
+  typedef struct packed {
+    glj_fin_id_t id;
+    logic [CHIP_W-1:0] c_mid;
+    logic [SUM_W-1:0] base;
+    logic ratio_zero;
+    logic ratio_saturates;
+    logic cross_negative;
+  } glj_fin_front_t;
+
+  typedef struct packed {
+    glj_fin_id_t id;
+    logic [MAG_W-1:0] mean_mag;
+    glj_fin_slope_t slope;
+    logic value_negative;
+  } glj_fin_back_t;
 
   // ==========================================================================
   // Channel tables

@@ -13,9 +13,12 @@ module tb_freq #(
   import glj_freq_model_pkg::*;
   import glj_freq_tb_pkg::*;
 
-  // Segment budget from the FIFO input, leaving room for glj_track
+  // Budgets from the FIFO input, leaving room for glj_track: every table
+  // entry within 256 clocks of glj_interp and every interval result within
+  // 448, and 32 results that end together at most eight clocks apart
   localparam int SEG_BUDGET = 256 - 32;
-  localparam int INTERVAL_BUDGET = 76_800;
+  localparam int INTERVAL_BUDGET = 448 - 32;
+  localparam int RESULT_SPACING = 8;
   localparam int WATCHDOG_CYCLES = 4_000_000;
   localparam int DRAIN_CYCLES = 20_000;
   localparam real CODE_PHASE_TOL = 1.0 / 1024.0;
@@ -130,13 +133,16 @@ module tb_freq #(
   int              disc_exact_checked;
   int              max_disc_latency;
   int              max_fll_latency;
+  int              max_track_fll_latency;
   int              max_interval_latency;
+  longint          result_times         [           $];
   int              intervals_checked;
   int              fll_checked;
   int              stale_runs;
   real             worst_freq_error;
   real             worst_residual_error;
   real             worst_phase_error;
+  real             worst_result_spacing;
   bit              stale_fifo_done;
   bit              stale_final_done;
   bit              reset_done;
@@ -290,8 +296,8 @@ module tb_freq #(
           if (item.kind == UNIT_SEGMENT) begin
             check_latency("FLL entry", fll_wr.ch, item.push_time, item.budget, max_fll_latency);
           end else begin
-            check_latency("FLL entry", fll_wr.ch, item.push_time, item.budget,
-                          max_interval_latency);
+            check_latency("track FLL entry", fll_wr.ch, item.push_time, item.budget,
+                          max_track_fll_latency);
           end
         end
       end
@@ -420,6 +426,7 @@ module tb_freq #(
           end
           check_latency("interval", interval.ch, item.push_time, INTERVAL_BUDGET,
                         max_interval_latency);
+          result_times.push_back(cycle);
 
           // Restart the channel now being finalised and those queued behind it
           if (scenario.stale_drops && !stale_final_done && interval.ch == 16) begin
@@ -585,7 +592,7 @@ module tb_freq #(
         fll_item.value = expect_interval.fll_value;
         fll_item.tol = expect_interval.fll_tol;
         fll_item.push_time = cycle;
-        fll_item.budget = INTERVAL_BUDGET;
+        fll_item.budget = SEG_BUDGET;
         fll_queue[ch].push_back(fll_item);
       end
     end
@@ -737,6 +744,7 @@ module tb_freq #(
     disc_exact_checked = 0;
     max_disc_latency = 0;
     max_fll_latency = 0;
+    max_track_fll_latency = 0;
     max_interval_latency = 0;
     intervals_checked = 0;
     fll_checked = 0;
@@ -847,10 +855,42 @@ module tb_freq #(
       result.check(stale_fifo_done && stale_final_done && stale_runs == 31, $sformatf(
                    "stale drops not exercised (%0d restarts)", stale_runs));
     end
+    // Results of intervals that end together come in one burst, and the
+    // widest spacing inside a burst of them is the finaliser's throughput
+    begin
+      longint burst_first;
+      int     burst_count;
+      real    spacing;
+      worst_result_spacing = 0.0;
+      burst_first = 0;
+      burst_count = 0;
+      for (int index = 0; index <= result_times.size(); index++) begin
+        if (index == result_times.size() ||
+            (index != 0 && result_times[index] - result_times[index-1] > longint'(INTERVAL_BUDGET))) begin
+          if (burst_count >= 2) begin
+            spacing = real'(result_times[index-1] - burst_first) / real'(burst_count - 1);
+            if (spacing > worst_result_spacing && burst_count >= scenario.channels) begin
+              worst_result_spacing = spacing;
+            end
+          end
+          burst_count = 0;
+        end
+        if (index < result_times.size()) begin
+          if (burst_count == 0) burst_first = result_times[index];
+          burst_count++;
+        end
+      end
+      if (scenario.aligned) begin
+        result.check(worst_result_spacing <= real'(RESULT_SPACING), $sformatf(
+                     "results of intervals ending together %.1f clocks apart, budget %0d",
+                     worst_result_spacing, RESULT_SPACING));
+      end
+    end
     $display(
-        "%s: seed %0d, %0d intervals, %0d FLL entries, latency disc %0d segment FLL %0d interval %0d, worst freq %.2f LSB, worst residual %.2f LSB, worst code phase %.6f chip",
+        "%s: seed %0d, %0d intervals, %0d FLL entries, latency disc %0d segment FLL %0d track FLL %0d interval %0d, result spacing %.2f, worst freq %.2f LSB, worst residual %.2f LSB, worst code phase %.6f chip",
         name, seed, intervals_checked, fll_checked, max_disc_latency, max_fll_latency,
-        max_interval_latency, worst_freq_error, worst_residual_error, worst_phase_error);
+        max_track_fll_latency, max_interval_latency, worst_result_spacing, worst_freq_error,
+        worst_residual_error, worst_phase_error);
     result.finish(100);
   end
 
