@@ -13,13 +13,17 @@ Every segment of a running channel gives a prompt phase and three magnitudes
 from a pipelined vectoring CORDIC. From these the unit unwraps the phase,
 counts lock, forms the DLL discriminator, runs the pull-in FLL and
 accumulates the regression sums of the track interval. When an interval ends,
-a snapshot of its sums goes to a separate finalisation engine, which computes
-the frequency and code phase of the record and the track FLL update.
+a snapshot of its sums goes to a separate finaliser. Its slope lane computes
+the slope, the record frequency and the track FLL update within 15 clocks,
+and its record lane computes the code phase in ten beats of eight clocks with
+many intervals in flight.
 
 The segment path accepts one segment every three clocks and keeps up with 32
-segments that arrive on consecutive clocks. The finalisation engine takes
-about 180 clocks per interval, so 32 intervals that end together are done
-well within one interval.
+segments that arrive on consecutive clocks. The finaliser accepts a snapshot
+on any clock and completes one record every eight clocks, so the results of
+32 intervals that end together reach glj_ctrl within 448 clocks of the last
+sample of each and every track FLL entry is written within 256 clocks
+(section 6).
 
 1. Interface
 ============
@@ -127,10 +131,14 @@ The unit is split into the modules below.
      - FLL filter, its state table, the correction table of the finaliser
        and the FLL table writes
    * - ``glj_finalise``
-     - Snapshot queue, configuration table and interval finalisation
-   * - ``glj_wide_mult``, ``glj_serial_divider``
-     - Multi-cycle multiply from 16-bit limbs and a one-bit-per-clock
-       divider, both used by the finaliser
+     - Snapshot queue and slope table between the two lanes
+   * - ``glj_fin_slope``
+     - Slope lane: slope, record frequency, FLL lock flag, track FLL
+       request, configuration table
+   * - ``glj_fin_record``
+     - Record lane: ratio, means, rho, code phase and the result
+   * - ``glj_fin_divide``
+     - Restoring divider spread over a chain of beats
    * - ``glj_recip_table``
      - Generated reciprocal table of the regression denominator
    * - ``glj_freq_pkg``
@@ -149,9 +157,9 @@ generation differs from ``i_gen`` of its channel is dropped on the pop, one
 per clock. A live segment sends P, E and L to the CORDIC on three
 consecutive clocks, so the next pop is three clocks later.
 
-The segment's own fields travel past the CORDIC in a 16-entry flop FIFO. On
-the clock after P, the operands of the timing residual are formed there from
-P and L - E by a rounded right shift of 6 bits and saturation to 22 bits.
+The segment's own fields travel past the CORDIC in a 12-entry flop FIFO, which
+holds at most nine segments. They include the operands of the timing
+residual, the 28-bit prompt sum and the 29-bit L - E, both exact.
 
 2.2 CORDIC
 ----------
@@ -204,7 +212,7 @@ The results are listed below.
 --------------------
 
 After the CORDIC a segment passes seven stages in ``glj_freq_segment``. The
-context of the channel is read from ``glj_ram_1r1w`` (32 x 540 bits) on the
+context of the channel is read from ``glj_ram_1r1w`` (32 x 568 bits) on the
 clock before stage 1 and written back from stage 7. A channel's next segment
 comes at least 480 samples later, so no forwarding is needed, and
 ``a_one_per_channel`` checks that no channel is in the pipeline twice. The
@@ -254,8 +262,8 @@ The context fields are listed below.
      - 48 each
      - Sums of phi_j - phi_0 and j (phi_j - phi_0), 2^-16 turn
    * - ``sum_cross``, ``sum_power``
-     - 53 each
-     - Sums of Re{(L - E) conj(P)} and \|P\|^2 of the scaled operands
+     - 67 each
+     - Sums of Re{(L - E) conj(P)} and \|P\|^2, exact
    * - ``sum_dt``
      - 48
      - Sum of t_j - t_0, 2^-16 sample
@@ -326,7 +334,8 @@ number.
 ``glj_fll`` keeps C and R of every channel in its state table (section 5). It
 takes pull-in requests from stage 1 of the segment path and track requests
 from the finaliser, and the pull-in request wins a clock on which both
-arrive. The update is
+arrive. Pull-in requests are at least three clocks apart, so a track request
+waits at most one clock in the two-entry request FIFO of the slope lane. The update is
 
    R = sat(R + (KI x err) >>> 24)
 
@@ -353,72 +362,103 @@ record frequency therefore uses the last pull-in correction for the first
 two intervals of a track run and the correction written two intervals back
 for every later one. This is the current C when the first interval is
 finalised and the previous C after that, because each finalisation writes
-exactly one update. The finaliser reads C and the previous C in its code phase step rather than
-at load, so an update of the channel's previous interval that is still in the
-FLL pipeline has always landed. The read is issued on every clock of the
-modulo step and used on the clock after it. With ``FLL_EN = 0`` the
-correction is zero.
+exactly one update. The slope lane reads C and the previous C 10 clocks
+after the snapshot and issues its own update 4 clocks later. A channel's
+snapshots are at least one segment (480 clocks) apart, so the update of its
+previous interval has always been written by then, which
+``a_correction_settled`` checks, and no other update of the channel can
+come between the read and the request. With ``FLL_EN = 0`` the correction
+is zero.
 
 4. Interval finalisation
 ========================
 
-4.1 Queue
+4.1 Lanes
 ---------
 
-Stage 7 pushes a snapshot of the sums when the last segment of a track
-interval passes. The snapshot queue holds 32 entries, one per channel, and
-its push is asserted never to meet a full queue. A snapshot of a stale
-generation is dropped when it is popped, and a result or FLL request whose
-generation changes during the computation is not sent.
+Stage 7 of the segment path sends a snapshot of the sums when the last
+segment of a track interval passes, at most one every three clocks. The
+snapshot enters the slope lane and, on the same clock, the 32-entry snapshot
+queue of the record lane. The slope lane is a pipeline of 15 stages that
+takes a snapshot on any clock. It writes its results into the slope table, a
+row per channel, and the record lane reads that row when it needs the
+frequency and the period. The queue push is asserted never to meet a full
+queue.
 
-4.2 Steps
----------
+Both lanes keep snapshot order, so records leave in the order their
+snapshots arrived. Every snapshot runs through both lanes. A track request,
+FLL lock flag or result whose generation differs from ``i_gen`` of its
+channel when it leaves is not sent, so the results of a stopped or restarted
+run are dropped without taking the place of any other snapshot.
 
-The finaliser is a sequencer around one ``glj_wide_mult`` (48 x 32 bits from
-six 17 x 17 ``glj_mult`` products) and one ``glj_serial_divider``. The steps
-are listed below with their clocks.
+4.2 Slope lane
+--------------
 
-.. list-table:: Finalisation steps
+The stages of the slope lane are listed below, counted from the snapshot.
+
+.. list-table:: Slope lane stages
    :header-rows: 1
 
-   * - Step
-     - Clocks
-     - Result
-   * - Load
-     - 1
-     - Configuration row read on the pop, reciprocal entry
-   * - Scaled sum
-     - 10
-     - (N - 1) sum phi
-   * - Numerator
-     - 1
-     - 2 sum jphi - (N - 1) sum phi
-   * - Slope
-     - 12
-     - F in 2^-40 cycle per sample
-   * - Ratio
-     - 26
-     - sum cross / sum power
-   * - Rho
-     - 10
-     - DISC_GAIN x ratio x 2^-12
-   * - Mean time
-     - 50
-     - (sum of t_j - t_0) / N
-   * - Mean magnitude
-     - 26
-     - sum \|P_j\| / N
-   * - Code phase
-     - 36
-     - Offset, value, the modulo P and the correction in force
-   * - Frequency
-     - 2
-     - Record frequency, F in NCO units, FLL lock flag
-   * - FLL and result
-     - 2 or more
-     - Track request, then the result pulse
+   * - Stage
+     - Work
+   * - 0 to 2
+     - (N - 1) sum phi from three 17 x 9 ``glj_mult`` limb products,
+       reciprocal entry
+   * - 3
+     - Scaled sum
+   * - 4
+     - Numerator 2 sum jphi - (N - 1) sum phi
+   * - 5 to 7
+     - Numerator times mantissa from six 17 x 17 limb products, two partial
+       sums, the 80-bit product
+   * - 8
+     - Shift by the exponent and saturation
+   * - 9
+     - F_fine rounded
+   * - 10
+     - F in NCO units, correction and configuration reads issued
+   * - 11 to 13
+     - FLL error limit, correction in force, NCO base, FLL lock flag,
+       record frequency
+   * - 14
+     - Slope table write, track request, lock flag to the segment state
 
-4.3 Fixed point
+4.3 Record lane
+---------------
+
+The record lane is a chain of ten stages that all advance together at the end
+of a beat of eight clocks. Each stage holds one interval for a beat, so ten
+intervals are in flight and one result leaves every beat. An interval that
+is at the head of the queue on the first clock of a beat enters the first
+stage for that beat and is popped at its end. Inside a beat every register
+takes a new value on every clock from registers that settled earlier in the
+beat, so no stage needs a sequencer. A division is spread over several
+stages by ``glj_fin_divide``, which steps the division held in each stage on
+every clock and hands it to the next stage on the last step of the beat. The
+stages are listed below.
+
+.. list-table:: Record lane stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - \|sum cross\|, ratio limits, t_0 - S_ref
+   * - 1 to 3
+     - Ratio (24 quotient bits), mean time (48, two per clock) and mean
+       magnitude (24)
+   * - 4
+     - Ratio, rho from a 25 x 17 ``glj_mult``, offsets, value V, slope
+       table read
+   * - 5 to 8
+     - V modulo P x 2^16, 32 quotient bits
+   * - 9
+     - Code phase and the result
+
+The result leaves on the second clock of the last beat, 74 clocks after the
+interval entered the first stage.
+
+4.4 Fixed point
 ---------------
 
 With the phases in 2^-16 turn the slope numerator is
@@ -436,12 +476,12 @@ rounded half up.
 The record frequency is ((CH_NCO_FREQ + C) mod 2^32) x 2^8 + F_fine, taken
 modulo 2^40. The 32-bit sum wraps as the NCO itself does.
 
-The timing residual uses the scaled operands of section 2.1. Scaling P and
-L - E alike leaves the ratio unchanged, and the 53-bit sums cannot overflow
-for 150 segments of saturated operands. The ratio is computed to 22 fraction
-bits and saturates at +-4. Rho is DISC_GAIN x ratio x 2^-12 to 2^-24 chip.
-At the lock threshold (\|P\| about 2^17.6) the operand rounding moves rho by
-at most about 3e-4 chip for a single segment, well inside 2^-10 chip.
+The timing residual uses the exact sums of the interface specification
+(section 6.4), and the 67-bit interval sums cannot overflow. The ratio
+sum cross / sum power is computed to 22 fraction bits, rounded towards zero,
+and saturates at +-(4 - 2^-22). Rho is DISC_GAIN x ratio x 2^-12, rounded
+half up to 2^-24 chip, so unless the ratio saturates it lies within
+2^-18 + 2^-25 chip of the formula at the largest DISC_GAIN.
 
 The mean time is (sum of t_j - t_0) x 2^8 / N, so t_bar - S_ref is formed in
 2^-24 sample without the 32-bit index. Times are differences modulo 2^48, so
@@ -449,10 +489,11 @@ an interval across the index wrap needs nothing special. The code phase is
 
    V = c_m x 2^16 + round(2^16 x (256 ((N-1)/2 - m) - (t_bar - S_ref)/2 - rho))
 
-in 2^-16 chip, and its magnitude is reduced modulo P x 2^16 with 26 quotient
-bits, enough for any period from 2. A negative V with a non-zero remainder
-gives P x 2^16 minus the remainder. The mean prompt magnitude is the sum
-divided by N, rounded down.
+in 2^-16 chip. Its magnitude, saturated to 43 bits, is reduced modulo
+P x 2^16 with 32 quotient bits, where 26 are enough for any period from 2. A
+negative V with a non-zero remainder gives P x 2^16 minus the remainder. The
+mean prompt magnitude is the sum divided by N, rounded down. A period below 2
+is an assertion failure (``a_period_valid``).
 
 5. Channel tables
 =================
@@ -496,13 +537,17 @@ of section 2.3 for completeness.
      - C, previous C
      - 64
      - Filter stage 4, the same write as the FLL state
-     - Issued on every clock of the finaliser's modulo step, used in its
-       code phase step
-   * - Configuration (``glj_finalise``)
+     - Issued on stage 10 of the slope lane, used on stage 11
+   * - Configuration (``glj_fin_slope``)
      - ``CH_PERIOD`` (25), ``CH_NCO_FREQ`` (32)
      - 57
      - ``i_cfg_wr``, one field per write through the write mask
-     - Issued on the pop of a snapshot, used on load
+     - Issued on stage 10 of the slope lane, used on stage 11
+   * - Slope (``glj_finalise``)
+     - Record frequency (40), FLL lock flag, ``CH_PERIOD`` (25)
+     - 66
+     - Stage 14 of the slope lane
+     - Issued on every clock of record stage 4, used on its last clock
 
 The FLL state table is read on stage 0 and its read data is registered
 before the adders of stage 2, because the tile's read path and the wrapper's
@@ -552,6 +597,10 @@ only at distance 1 or more.
    * - Configuration
      - ``i_cfg_wr`` on the read clock
      - Forwarded field by field
+   * - Slope
+     - Written at least 18 clocks before the first read, next write of the
+       channel at least one segment later
+     - ``a_slope_row_own``
 
 A track note always arrives after the stage 2 write of its own segment,
 which ``a_note_after_row`` checks, so the clear of ``fll_hold`` at a run
@@ -569,16 +618,18 @@ is clear is an assertion failure.
 Every other row is written before it can be read. The first FLL request of
 a run clears the filter, and the start sequence of ``glj_ctrl`` writes
 ``CH_PERIOD`` and ``CH_NCO_FREQ`` before the channel produces a segment.
-The remaining reset state is the generation input, the sequencer and the
-valid bits of the pipelines.
+The remaining reset state is the generation input, the beat counter of the
+record lane and the valid bits of the pipelines.
 
 6. Budgets
 ==========
 
 The budgets measured in the unit tests are listed below. Latencies count
-from the clock on which the segment is at ``i_seg``. The lone-segment figures
-are printed by ``make test-freq_exact`` and the others by
-``make test-freq_noise``, where one interval takes 5,674 / 32 clocks.
+from the clock on which the segment is at ``i_seg``, and the testbench
+checks them against the budget less 32 clocks, which it leaves for
+glj_track. The lone figures are printed by ``make test-freq_exact`` and
+the others by ``make test-freq_noise``, where the segments of 32 channels,
+and at N = 150 their last segments, arrive on consecutive clocks.
 
 .. list-table:: Measured budgets
    :header-rows: 1
@@ -595,26 +646,43 @@ are printed by ``make test-freq_exact`` and the others by
    * - Last of 32 segments on consecutive clocks
      - 256 clocks from glj_interp
      - 111 (discriminator), 99 (FLL entry)
-   * - 32 intervals ending together, last result and FLL entry
-     - One interval (76,800 clocks at N = 150)
-     - 5,674 clocks
-   * - Finalisation of one interval
-     - One interval divided by the channels
-     - About 177 clocks
+   * - Track FLL entry, lone interval
+     - 256 clocks from glj_interp
+     - 58 clocks
+   * - Interval result, lone interval
+     - 448 clocks from glj_interp
+     - 118 clocks
+   * - 32 intervals ending together, last track FLL entry
+     - 256 clocks from glj_interp
+     - 120 clocks
+   * - 32 intervals ending together, last result
+     - 448 clocks from glj_interp
+     - 331 clocks
+   * - 32 intervals ending together, spacing of the results
+     - 8 clocks
+     - 8.0 clocks
 
-The testbench checks the segment latencies against 224 clocks, which leaves
-32 clocks for glj_track. A segment comes at most every 480 samples per
-channel, and the whole block takes one sample per clock, so even N = 1 with
-every channel running leaves about 480 clocks per finalisation.
+The result budget follows from the lock report of the channel's next
+segment, which comes at least 480 samples after the interval's last sample.
+The result always reaches glj_ctrl first, so a loss decided on that segment
+never overtakes it. The worst case is the burst above, because the segment
+path takes at most one segment every three clocks and a channel's next
+snapshot is at least 480 clocks after its last one. The slope lane adds a
+fixed 15 clocks to the segment path and a track request waits at most one
+clock at ``glj_fll``. In the record lane a snapshot waits at most one beat
+for the queue head, then a beat for each snapshot ahead of it, then 74
+clocks. RTL assertions check the slope table write against 17 clocks and the
+result against 320 clocks from the snapshot (``a_slope_budget``,
+``a_record_budget``).
 
-In the default build synthesized at the slow corner (``make synth-default``),
-``glj_freq`` is 104,673 cells, 18,068 flops and 37 ``fakeregfile_32x46``
-tiles after floorplan, with at least 957 ps of setup slack on paths into the
-unit and 1,268 ps on paths out of it at 2,604 ps. Seven of the tiles hold
-the tables of section 5. The worst path into the unit runs from the
-configuration write of ``glj_ctrl`` to the write enable of a table. Every
-stage holds at most one adder of up to 54 bits, one shifter or a
-``glj_mult``, and the largest multiplies are 24 x 17 and 22 x 22 bits.
+The last synthesis of ``glj_freq`` (``make synth-default``, 104,673 cells,
+18,068 flops and 37 ``fakeregfile_32x46`` tiles) predates the finaliser of
+section 4 and the exact timing residual operands, and it has not been run
+again. Every stage holds at most one adder of up to 80 bits, one shifter or
+a ``glj_mult``. The two 29 x 29 products of the timing residual in
+``glj_freq_segment`` are split by ``glj_mult`` into four products of 15-bit
+and 14-bit halves, formed from its inputs in the first stage and summed in
+the second. The largest whole products are 25 x 17 and 24 x 17.
 
 7. Verification
 ===============
@@ -631,6 +699,9 @@ discriminator must lie within the range that +-1 LSB of the magnitudes allows,
 and it must equal the value formed from the 16-bit magnitudes that the CORDIC
 returned for the segment.
 Lock counts, units, flags, indices and the order of every output are exact.
+Every latency is checked against its budget of section 6, and where the
+channels start together the results of intervals that end together must
+be at most eight clocks apart.
 In track the per-segment FLL lock flag is not checked, for the reason given
 in section 2.6.
 
@@ -682,8 +753,9 @@ The tests are listed below, with their results for the seeds in
      - Pass, frequency within 0.8 LSB
    * - freq_noise
      - 32 channels in bursts on consecutive clocks, noise, fades, N = 150,
-       32 intervals ending together
-     - Pass, residual within 48 LSB, code phase within 1.1e-5 chip
+       32 intervals ending together, the budgets of section 6
+     - Pass, last track FLL entry after 120 clocks, last result after 331
+       clocks, results 8.0 clocks apart, code phase within 7e-6 chip
    * - freq_short
      - N = 1, 40 intervals on 4 channels
      - Pass

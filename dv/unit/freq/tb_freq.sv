@@ -864,7 +864,7 @@ module tb_freq #(
       worst_result_spacing = 0.0;
       burst_first = 0;
       burst_count = 0;
-      for (int index = 0; index <= result_times.size(); index++) begin
+      for (int index = 0; scenario.aligned && index <= result_times.size(); index++) begin
         if (index == result_times.size() ||
             (index != 0 && result_times[index] - result_times[index-1] > longint'(INTERVAL_BUDGET))) begin
           if (burst_count >= 2) begin
