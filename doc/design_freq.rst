@@ -14,7 +14,7 @@ from a pipelined vectoring CORDIC. From these the unit unwraps the phase,
 counts lock, forms the DLL discriminator, runs the pull-in FLL and
 accumulates the regression sums of the track interval. When an interval ends,
 a snapshot of its sums goes to a separate finaliser. Its slope lane computes
-the slope, the record frequency and the track FLL update within 15 clocks,
+the slope, the record frequency and the track FLL update within 17 clocks,
 and its record lane computes the code phase in ten beats of eight clocks with
 many intervals in flight.
 
@@ -362,7 +362,7 @@ record frequency therefore uses the last pull-in correction for the first
 two intervals of a track run and the correction written two intervals back
 for every later one. This is the current C when the first interval is
 finalised and the previous C after that, because each finalisation writes
-exactly one update. The slope lane reads C and the previous C 10 clocks
+exactly one update. The slope lane reads C and the previous C 13 clocks
 after the snapshot and issues its own update 4 clocks later. A channel's
 snapshots are at least one segment (480 clocks) apart, so the update of its
 previous interval has always been written by then, which
@@ -379,11 +379,10 @@ is zero.
 Stage 7 of the segment path sends a snapshot of the sums when the last
 segment of a track interval passes, at most one every three clocks. The
 snapshot enters the slope lane and, on the same clock, the 32-entry snapshot
-queue of the record lane. The slope lane is a pipeline of 15 stages that
-takes a snapshot on any clock. It writes its results into the slope table, a
-row per channel, and the record lane reads that row when it needs the
-frequency and the period. The queue push is asserted never to meet a full
-queue.
+queue of the record lane. The slope lane is a pipeline of 17 stages. It
+writes its results into the slope table, a row per channel, and the record
+lane reads that row when it needs the frequency and the period. The queue
+push is asserted never to meet a full queue.
 
 Both lanes keep snapshot order, so records leave in the order their
 snapshots arrived. Every snapshot runs through both lanes. A track request,
@@ -394,33 +393,34 @@ run are dropped without taking the place of any other snapshot.
 4.2 Slope lane
 --------------
 
-The stages of the slope lane are listed below, counted from the snapshot.
+Snapshots are at least three clocks apart, because segments are. A register
+that the slope lane loads for one snapshot therefore holds its value for
+three clocks, and each multiplier takes the three limbs of a snapshot on
+three consecutive clocks. The stages are listed below, counted from the
+clock after the snapshot.
 
 .. list-table:: Slope lane stages
    :header-rows: 1
 
    * - Stage
      - Work
-   * - 0 to 2
-     - (N - 1) sum phi from three 17 x 9 ``glj_mult`` limb products,
-       reciprocal entry
-   * - 3
-     - Scaled sum
-   * - 4
-     - Numerator 2 sum jphi - (N - 1) sum phi
-   * - 5 to 7
-     - Numerator times mantissa from six 17 x 17 limb products, two partial
-       sums, the 80-bit product
-   * - 8
-     - Shift by the exponent and saturation
-   * - 9
-     - F_fine rounded
+   * - 0 to 4
+     - The three limbs of sum phi times N - 1 on one 17 x 9 ``glj_mult``,
+       subtracted from 2 sum jphi as they arrive, giving the numerator
+       2 sum jphi - (N - 1) sum phi, then the reciprocal entry
+   * - 5 to 9
+     - The three limbs of the numerator times the two limbs of the mantissa
+       on two 17 x 17 ``glj_mult``, accumulated into the 80-bit product
    * - 10
+     - Shift by the exponent and saturation
+   * - 11
+     - F_fine rounded
+   * - 12
      - F in NCO units, correction and configuration reads issued
-   * - 11 to 13
+   * - 13 to 15
      - FLL error limit, correction in force, NCO base, FLL lock flag,
        record frequency
-   * - 14
+   * - 16
      - Slope table write, track request, lock flag to the segment state
 
 4.3 Record lane
@@ -598,7 +598,7 @@ only at distance 1 or more.
      - ``i_cfg_wr`` on the read clock
      - Forwarded field by field
    * - Slope
-     - Written at least 18 clocks before the first read, next write of the
+     - Written at least 16 clocks before the first read, next write of the
        channel at least one segment later
      - ``a_slope_row_own``
 
@@ -648,13 +648,13 @@ and at N = 150 their last segments, arrive on consecutive clocks.
      - 111 (discriminator), 99 (FLL entry)
    * - Track FLL entry, lone interval
      - 256 clocks from glj_interp
-     - 58 clocks
+     - 60 clocks
    * - Interval result, lone interval
      - 448 clocks from glj_interp
      - 118 clocks
    * - 32 intervals ending together, last track FLL entry
      - 256 clocks from glj_interp
-     - 120 clocks
+     - 122 clocks
    * - 32 intervals ending together, last result
      - 448 clocks from glj_interp
      - 331 clocks
@@ -668,10 +668,10 @@ The result always reaches glj_ctrl first, so a loss decided on that segment
 never overtakes it. The worst case is the burst above, because the segment
 path takes at most one segment every three clocks and a channel's next
 snapshot is at least 480 clocks after its last one. The slope lane adds a
-fixed 15 clocks to the segment path and a track request waits at most one
+fixed 17 clocks to the segment path, and a track request waits at most one
 clock at ``glj_fll``. In the record lane a snapshot waits at most one beat
 for the queue head, then a beat for each snapshot ahead of it, then 74
-clocks. RTL assertions check the slope table write against 17 clocks and the
+clocks. RTL assertions check the slope table write against 19 clocks and the
 result against 320 clocks from the snapshot (``a_slope_budget``,
 ``a_record_budget``).
 
@@ -754,7 +754,7 @@ The tests are listed below, with their results for the seeds in
    * - freq_noise
      - 32 channels in bursts on consecutive clocks, noise, fades, N = 150,
        32 intervals ending together, the budgets of section 6
-     - Pass, last track FLL entry after 120 clocks, last result after 331
+     - Pass, last track FLL entry after 122 clocks, last result after 331
        clocks, results 8.0 clocks apart, code phase within 7e-6 chip
    * - freq_short
      - N = 1, 40 intervals on 4 channels

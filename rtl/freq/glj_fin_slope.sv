@@ -44,16 +44,19 @@ module glj_fin_slope
   localparam int A_LIMBS = SUM_W / LIMB_W;
   localparam int B_LIMBS = RECIP_MANT_W / LIMB_W;
 
-  // One snapshot enters per clock at most and every stage takes one clock
-  localparam int STAGES = 15;
-  localparam int ST_NUMERATOR = 3;
-  localparam int ST_SLOPE = 4;
-  localparam int ST_SHIFT = 8;
-  localparam int ST_NCO_ERR = 10;
-  localparam int ST_LIMIT = 11;
-  localparam int ST_BASE = 12;
-  localparam int ST_FREQ = 13;
-  localparam int ST_OUT = 14;
+  // Stages of one clock each. A snapshot uses each multiplier on three
+  // stages, from ST_SCALE and from ST_SLOPE.
+  localparam int STAGES = 17;
+  localparam int ST_SCALE = 0;
+  localparam int ST_NUMERATOR = 4;
+  localparam int ST_SLOPE = 5;
+  localparam int ST_SHIFT = 10;
+  localparam int ST_NCO_ERR = ST_SHIFT + 2;
+  localparam int ST_LIMIT = ST_NCO_ERR + 1;
+  localparam int ST_BASE = ST_LIMIT + 1;
+  localparam int ST_FREQ = ST_BASE + 1;
+  localparam int ST_OUT = ST_FREQ + 1;
+  localparam int A_LIMB_IDX_W = 2;
 
   // ==========================================================================
   // Stage tags
@@ -85,59 +88,58 @@ module glj_fin_slope
   end
 
   // ==========================================================================
-  // Scaled sum, (N - 1) sum phi
+  // Numerator, 2 sum jphi - (N - 1) sum phi
   // ==========================================================================
 
+  // Snapshots are at least three clocks apart, so a register loaded on one
+  // stage holds its value for the next two, and the limb products of one
+  // snapshot share a multiplier over three clocks
   logic signed [       SUM_W-1:0] phi_r;
-  logic signed [       SUM_W-1:0] jphi_r       [ST_NUMERATOR+1];
-  logic        [  INTERVAL_W-1:0] count_less_one;
-  logic        [SCALE_PROD_W-1:0] scale_prod   [     A_LIMBS];
-  logic signed [       SUM_W-1:0] scaled_r;
+  logic signed [       SUM_W-1:0] jphi_r;
+  logic        [  INTERVAL_W-1:0] count_less_one_r;
+  logic        [ A_LIMB_IDX_W-1:0] scale_limb;
+  logic        [   LIMB_OP_W-1:0] scale_operand;
+  logic        [SCALE_PROD_W-1:0] scale_prod;
+  logic signed [       SUM_W-1:0] numerator_acc_r;
   logic signed [       SUM_W-1:0] numerator_r;
+  logic signed [       SUM_W-1:0] scale_term;
 
   always_ff @(posedge i_clk) begin
-    phi_r     <= i_snapshot.sum_phi;
-    jphi_r[0] <= i_snapshot.sum_jphi;
-    for (int stage = 1; stage <= ST_NUMERATOR; stage++) begin
-      jphi_r[stage] <= jphi_r[stage-1];
+    if (i_snapshot_valid) begin
+      phi_r            <= i_snapshot.sum_phi;
+      jphi_r           <= i_snapshot.sum_jphi;
+      count_less_one_r <= i_snapshot.segments - 1'b1;
     end
   end
 
-  assign count_less_one = tag_r[0].segments - 1'b1;
+  assign scale_limb = valid_r[ST_SCALE] ? A_LIMB_IDX_W'(0) :
+      valid_r[ST_SCALE+1] ? A_LIMB_IDX_W'(1) : A_LIMB_IDX_W'(2);
+  assign scale_operand = (scale_limb == A_LIMB_IDX_W'(A_LIMBS - 1)) ?
+      {phi_r[LIMB_W*scale_limb+LIMB_W-1], phi_r[LIMB_W*scale_limb+:LIMB_W]} :
+      {1'b0, phi_r[LIMB_W*scale_limb+:LIMB_W]};
 
-  for (genvar limb = 0; limb < A_LIMBS; limb++) begin : g_scale
-    logic [LIMB_OP_W-1:0] operand;
+  glj_mult #(
+      .A_W   (LIMB_OP_W),
+      .B_W   (COUNT_OP_W),
+      .SIGNED(1'b1)
+  ) u_scale_mult (
+      .i_clk(i_clk),
+      .i_a  (scale_operand),
+      .i_b  ({1'b0, count_less_one_r}),
+      .o_p  (scale_prod)
+  );
 
-    if (limb == A_LIMBS - 1) begin : g_top
-      assign operand = {phi_r[LIMB_W*limb+LIMB_W-1], phi_r[LIMB_W*limb+:LIMB_W]};
-    end else begin : g_low
-      assign operand = {1'b0, phi_r[LIMB_W*limb+:LIMB_W]};
-    end
-
-    glj_mult #(
-        .A_W   (LIMB_OP_W),
-        .B_W   (COUNT_OP_W),
-        .SIGNED(1'b1)
-    ) u_mult (
-        .i_clk(i_clk),
-        .i_a  (operand),
-        .i_b  ({1'b0, count_less_one}),
-        .o_p  (scale_prod[limb])
-    );
-  end
-
-  logic signed [SUM_W-1:0] scaled;
-
-  always_comb begin
-    scaled = '0;
-    for (int limb = 0; limb < A_LIMBS; limb++) begin
-      scaled = scaled + (SUM_W'($signed(scale_prod[limb])) <<< (LIMB_W * limb));
-    end
-  end
+  assign scale_term = SUM_W'($signed(scale_prod));
 
   always_ff @(posedge i_clk) begin
-    scaled_r    <= scaled;
-    numerator_r <= (jphi_r[ST_NUMERATOR] <<< 1) - scaled_r;
+    if (valid_r[ST_SCALE+2]) begin
+      numerator_acc_r <= (jphi_r <<< 1) - scale_term;
+    end else if (valid_r[ST_SCALE+3]) begin
+      numerator_acc_r <= numerator_acc_r - (scale_term <<< LIMB_W);
+    end
+    if (valid_r[ST_NUMERATOR]) begin
+      numerator_r <= numerator_acc_r - (scale_term <<< (2 * LIMB_W));
+    end
   end
 
   // ==========================================================================
@@ -146,24 +148,23 @@ module glj_fin_slope
 
   logic [RECIP_MANT_W-1:0] table_mantissa;
   logic [ RECIP_EXP_W-1:0] table_exponent;
-  logic [RECIP_MANT_W-1:0] mantissa_r     [ST_SLOPE:1];
-  logic [ RECIP_EXP_W-1:0] shift_r        [ST_SHIFT:1];
-  logic                    slope_zero_r   [ST_SHIFT:1];
+  logic [RECIP_MANT_W-1:0] mantissa_r;
+  logic [ RECIP_EXP_W-1:0] shift_r        [ST_SHIFT:ST_NUMERATOR+1];
+  logic                    slope_zero_r   [ST_SHIFT:ST_NUMERATOR+1];
 
   glj_recip_table u_recip_table (
-      .i_segments(tag_r[0].segments),
+      .i_segments(tag_r[ST_NUMERATOR].segments),
       .o_mantissa(table_mantissa),
       .o_exponent(table_exponent)
   );
 
   always_ff @(posedge i_clk) begin
-    mantissa_r[1]   <= table_mantissa;
-    shift_r[1]      <= table_exponent - RECIP_EXP_W'(FREQ_FINE_SHIFT + 1);
-    slope_zero_r[1] <= (table_mantissa == '0);
-    for (int stage = 2; stage <= ST_SLOPE; stage++) begin
-      mantissa_r[stage] <= mantissa_r[stage-1];
+    if (valid_r[ST_NUMERATOR]) begin
+      mantissa_r <= table_mantissa;
     end
-    for (int stage = 2; stage <= ST_SHIFT; stage++) begin
+    shift_r[ST_NUMERATOR+1]      <= table_exponent - RECIP_EXP_W'(FREQ_FINE_SHIFT + 1);
+    slope_zero_r[ST_NUMERATOR+1] <= (table_mantissa == '0);
+    for (int stage = ST_NUMERATOR + 2; stage <= ST_SHIFT; stage++) begin
       shift_r[stage]      <= shift_r[stage-1];
       slope_zero_r[stage] <= slope_zero_r[stage-1];
     end
@@ -173,62 +174,46 @@ module glj_fin_slope
   // Slope product, numerator times mantissa
   // ==========================================================================
 
-  // Limbs of the signed numerator times limbs of the unsigned mantissa
-  logic [LIMB_PROD_W-1:0] slope_prod[A_LIMBS][B_LIMBS];
-
-  for (genvar a_limb = 0; a_limb < A_LIMBS; a_limb++) begin : g_slope_a
-    for (genvar b_limb = 0; b_limb < B_LIMBS; b_limb++) begin : g_slope_b
-      logic [LIMB_OP_W-1:0] a_operand;
-
-      if (a_limb == A_LIMBS - 1) begin : g_top
-        assign a_operand = {
-          numerator_r[LIMB_W*a_limb+LIMB_W-1], numerator_r[LIMB_W*a_limb+:LIMB_W]
-        };
-      end else begin : g_low
-        assign a_operand = {1'b0, numerator_r[LIMB_W*a_limb+:LIMB_W]};
-      end
-
-      glj_mult #(
-          .A_W   (LIMB_OP_W),
-          .B_W   (LIMB_OP_W),
-          .SIGNED(1'b1)
-      ) u_mult (
-          .i_clk(i_clk),
-          .i_a  (a_operand),
-          .i_b  ({1'b0, mantissa_r[ST_SLOPE][LIMB_W*b_limb+:LIMB_W]}),
-          .o_p  (slope_prod[a_limb][b_limb])
-      );
-    end
-  end
-
-  // Columns 0 and 1 in one partial, columns 2 and 3 in the other
-  logic signed [PRODUCT_W-1:0] partial_low;
-  logic signed [PRODUCT_W-1:0] partial_high;
-  logic signed [PRODUCT_W-1:0] partial_low_r;
-  logic signed [PRODUCT_W-1:0] partial_high_r;
+  // Limb k of the signed numerator times both limbs of the unsigned
+  // mantissa on the k-th clock, accumulated two clocks later
+  logic [ A_LIMB_IDX_W-1:0] slope_limb;
+  logic [   LIMB_OP_W-1:0] slope_operand;
+  logic [ LIMB_PROD_W-1:0] slope_prod     [B_LIMBS];
+  logic signed [PRODUCT_W-1:0] slope_term;
+  logic signed [PRODUCT_W-1:0] product_acc_r;
   logic signed [PRODUCT_W-1:0] product_r;
 
-  always_comb begin
-    partial_low  = '0;
-    partial_high = '0;
-    for (int a_limb = 0; a_limb < A_LIMBS; a_limb++) begin
-      for (int b_limb = 0; b_limb < B_LIMBS; b_limb++) begin
-        if (a_limb + b_limb < 2) begin
-          partial_low = partial_low +
-              (PRODUCT_W'($signed(slope_prod[a_limb][b_limb])) <<< (LIMB_W * (a_limb + b_limb)));
-        end else begin
-          partial_high = partial_high + (PRODUCT_W'($signed(
-              slope_prod[a_limb][b_limb]
-          )) <<< (LIMB_W * (a_limb + b_limb)));
-        end
-      end
-    end
+  assign slope_limb = valid_r[ST_SLOPE] ? A_LIMB_IDX_W'(0) :
+      valid_r[ST_SLOPE+1] ? A_LIMB_IDX_W'(1) : A_LIMB_IDX_W'(2);
+  assign slope_operand = (slope_limb == A_LIMB_IDX_W'(A_LIMBS - 1)) ?
+      {numerator_r[LIMB_W*slope_limb+LIMB_W-1], numerator_r[LIMB_W*slope_limb+:LIMB_W]} :
+      {1'b0, numerator_r[LIMB_W*slope_limb+:LIMB_W]};
+
+  for (genvar b_limb = 0; b_limb < B_LIMBS; b_limb++) begin : g_slope
+    glj_mult #(
+        .A_W   (LIMB_OP_W),
+        .B_W   (LIMB_OP_W),
+        .SIGNED(1'b1)
+    ) u_mult (
+        .i_clk(i_clk),
+        .i_a  (slope_operand),
+        .i_b  ({1'b0, mantissa_r[LIMB_W*b_limb+:LIMB_W]}),
+        .o_p  (slope_prod[b_limb])
+    );
   end
 
+  assign slope_term = PRODUCT_W'($signed(slope_prod[0])) +
+      (PRODUCT_W'($signed(slope_prod[1])) <<< LIMB_W);
+
   always_ff @(posedge i_clk) begin
-    partial_low_r  <= partial_low;
-    partial_high_r <= partial_high;
-    product_r      <= partial_low_r + partial_high_r;
+    if (valid_r[ST_SLOPE+2]) begin
+      product_acc_r <= slope_term;
+    end else if (valid_r[ST_SLOPE+3]) begin
+      product_acc_r <= product_acc_r + (slope_term <<< LIMB_W);
+    end
+    if (valid_r[ST_SHIFT-1]) begin
+      product_r <= product_acc_r + (slope_term <<< (2 * LIMB_W));
+    end
   end
 
   // ==========================================================================

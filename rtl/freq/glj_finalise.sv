@@ -39,7 +39,7 @@ module glj_finalise
 
   // Snapshot to result and to the FLL request, in clocks
   localparam int RECORD_BUDGET = 320;
-  localparam int SLOPE_BUDGET = 17;
+  localparam int SLOPE_BUDGET = 19;
 
   // ==========================================================================
   // Slope lane

@@ -186,7 +186,7 @@ counters. The other accuracy and the coverage figures predate that reset.
 | CORDIC angle and magnitude, 997,319 vectors | Bit for bit the recurrence of the interface specification, section 7.1 | 0 mismatches, angle within 0.825 LSB of the exact one | `make test-freq_cordic` |
 | Jump latency, degree 2 and 25 | < 64 cycles | 30 and 53 cycles | `make test-jump` |
 | DLL discriminator table write, last of 32 segments ending on consecutive clocks | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
-| Track FLL table write, last of 32 intervals ending on consecutive clocks | ≤ 256 clocks | 120 clocks | `make test-freq_noise` |
+| Track FLL table write, last of 32 intervals ending on consecutive clocks | ≤ 256 clocks | 122 clocks | `make test-freq_noise` |
 | Interval result at glj_ctrl, last of 32 intervals ending on consecutive clocks | ≤ 448 clocks | 331 clocks, results 8 clocks apart | `make test-freq_noise` |
 | Coverage of the RTL, lines and branches | ≥ 90 % | 99.2 % of lines, 98.0 % of branches, every cover point of the test plan hit | `make coverage` |
 | Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +243 ps worst setup slack, no negative slack | `make synth-default` |
