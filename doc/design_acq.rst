@@ -60,7 +60,8 @@ The ports of glj_acq are listed below. Types are those of glj_pkg.
      - in
      - glj_nco_out_t
      - Every sample at the input of glj_track, ``acq_sample`` derotated by
-       the channel's NCO
+       the channel's NCO, ``ACQ_TAP_DELAY`` clocks after its transfer on
+       s_axis_sample
    * - ``i_cmd_valid``, ``o_cmd_ready``, ``i_cmd``
      - in, out, in
      - logic, logic, glj_acq_cmd_t
@@ -105,17 +106,18 @@ search and for a capture timeout, never after a STOP.
    * - ``ch``, ``gen``
      - Channel and generation of the command
    * - ``aborted``
-     - The capture timed out. Only ``ch``, ``gen``, ``gain_change`` and
-       ``s0`` are then set, and the other fields are zero
+     - The capture timed out. Only ``ch``, ``gen``, ``gain_change``, ``s0``
+       and ``h0`` are then set, and the other fields are zero
    * - ``detected``
-     - The decision of section 2.6
+     - The decision of section 2.7
    * - ``gain_change``
      - A gain word of the channel was taken during the capture
    * - ``s0``
      - Sample index of the first captured sample, zero when an aborted
        capture took no sample
    * - ``h0``
-     - (S0 - ``start_index``) mod 2P, half-chips
+     - (S0 - ``start_index``) mod 2P, half-chips, zero when an aborted
+       capture took no sample
    * - ``noise_sum``
      - Sum of all final cell energies of the window, saturating at 2^44 - 1
    * - ``cells``
@@ -147,19 +149,38 @@ which gives the same value without a divide. Sample k is stored in byte
 k mod 4 of word floor(k / 4) of a 2,048 x 32 single-port RAM, with I in bits
 [3:0] and Q in bits [7:4] of the byte.
 
-The capture is aborted when ``cmd.timeout`` consecutive clocks pass without a
-captured sample, counted from the clock after the command is taken. The
-aborted result is presented ``cmd.timeout`` + 1 clocks after the last
-captured sample, or after the command when no sample was taken. A timeout of
-zero disables the check. ``gain_change`` is set when ``i_gain_taken`` names
-the channel on any clock from the one after the command is taken up to the
-clock of the last captured sample.
-
 The first captured sample also starts a shift-subtract remainder unit that
 forms h0 = (S0 - ``start_index``) mod 2P, one dividend bit per clock, in 33
 clocks.
 
-2.2 Hypotheses and batches
+2.2 Timeout
+-----------
+
+The timeout follows the channel's transfers on s_axis_sample. glj_head,
+glj_interp and glj_nco have fixed latencies of 2, 17 and 10 clocks and never
+stall, so every sample reaches ``i_tap`` ``ACQ_TAP_DELAY`` (29) clocks after
+its transfer. The assertion ``a_tap_delay`` in glj_top checks this for every
+sample. The samples that reach the tap on the first 28 clocks after the
+command is taken were transferred before it. They are captured, but the
+count waits for them and starts on the 29th clock, which shows the port
+clock of the command. From then on the count advances on every clock without
+a captured sample and restarts on every captured one, and the capture is
+aborted when it reaches ``cmd.timeout``. Every sample transferred before that
+port clock has then reached the tap, so a channel that sends at least once
+every ``cmd.timeout`` clocks is never aborted. A timeout of zero disables the
+check.
+
+An abort clears the capture, the replica lane and the search at once. When
+no sample was taken, the result is presented on the next clock, 29 +
+``cmd.timeout`` clocks after the command, with S0 and h0 zero. Otherwise the
+unit waits in ``ACQ_ABORT`` until the remainder has delivered h0, and the
+result carries S0 and h0. It is then presented ``cmd.timeout`` + 2 clocks
+after the later of the last captured sample and the 28th clock after the
+command, but never before the 36th clock after the first captured sample.
+``gain_change`` is set when ``i_gain_taken`` names the channel on any clock
+from the one after the command is taken up to the end of the capture.
+
+2.3 Hypotheses and batches
 --------------------------
 
 Hypothesis h, for h = 0 to 2W - 1, is the replica half-chip that meets the
@@ -180,7 +201,7 @@ base is formed from the previous one by adding 256 and one conditional
 subtraction of 2P, because a window of more than one batch implies
 2P > 256.
 
-2.3 Replica lane
+2.4 Replica lane
 ----------------
 
 The replica lane asks the jump engine for the LFSR states of chip
@@ -204,7 +225,7 @@ code bank, so a step needs no degree mask. A request that is pending when a
 search ends is withdrawn. A response that is still owed after a search ends
 is awaited and dropped before the next request goes out.
 
-2.4 Correlators
+2.5 Correlators
 ---------------
 
 The term x conj(c) of one sample takes one of four values, selected by the
@@ -236,7 +257,7 @@ accumulator, which is the one-clock recurrence of the unit. A term is within
 a dwell restarts the sum. The last sample copies the sums into a shadow bank,
 which then shifts one cell per clock towards cell 0.
 
-2.5 Energies and noncoherent sums
+2.6 Energies and noncoherent sums
 ---------------------------------
 
 For 256 clocks after each dump the shadow bank presents cell j and cell j + 1.
@@ -256,7 +277,7 @@ last dwell reads without writing and passes the final energies on. An
 ordinary final energy is below 2^31 and a straddle one below 2^32, so the
 32-bit sums need no saturation.
 
-2.6 Peak list and decision
+2.7 Peak list and decision
 --------------------------
 
 The final energies arrive as one pair per clock: ordinary cell h and the
@@ -299,7 +320,7 @@ zero test keeps an all-zero capture from being reported as a detection. The
 positions are formed as 2 B_0 + u - 1 modulo 4P. A sum of zero gives 4P - 1
 and a sum above 4P has 4P + 1 taken off.
 
-2.7 STOP
+2.8 STOP
 --------
 
 A STOP whose channel equals the command's channel ends the search on the
@@ -466,11 +487,14 @@ edge. The tests are listed below.
        degree-25 code with P = 2^25 - 1 and the window across its end
      - Pass
    * - acq_control
-     - Timeout in mid-capture and with no sample, a sparse capture that does
-       not time out, STOP with the command, in the capture, in the first
-       stream while a jump is pending, in a fill and in a later stream, each
-       followed by a clean search, gain words of the channel in the capture
-       and of other channels only
+     - Timeout in mid-capture and with no sample, checking S0 and h0, a
+       sparse capture that does not time out, timeouts of 13 and 1 clocks
+       with the channel's first sample 20 and 28 clocks after the command and
+       then one a clock, a timeout of 13 with no sample, a timeout of 1 after
+       a single sample that waits for h0, STOP with the command, in the
+       capture, in the first stream while a jump is pending, in a fill and in
+       a later stream, each followed by a clean search, gain words of the
+       channel in the capture and of other channels only
      - Pass
    * - acq_budget
      - W = 4,096 with P = 8,191 (32 batches) through the macro models, jump

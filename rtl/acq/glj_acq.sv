@@ -81,6 +81,8 @@ module glj_acq
   logic                          tap_hit;
   logic [ACQ_SAMPLE_COUNT_W-1:0] taken_r;
   logic                          taking;
+  logic [      ACQ_SETTLE_W-1:0] settle_r;
+  logic                          counting;
   logic [     ACQ_TIMEOUT_W-1:0] quiet_r;
   logic [     ACQ_TIMEOUT_W-1:0] quiet_nxt;
   logic                          gain_change_r;
@@ -90,9 +92,26 @@ module glj_acq
   assign tap_hit = taking && i_tap.valid && i_tap.sb.active && i_tap.sb.acq &&
       (i_tap.sb.ch == cmd_r.ch) && (i_tap.sb.gen == cmd_r.gen);
 
+  // The tap runs ACQ_TAP_DELAY clocks behind s_axis_sample, so its first
+  // ACQ_TAP_DELAY - 1 clocks after the command carry samples sent before it.
+  // The quiet count starts after them to count port clocks from the command,
+  // and every sample sent before it expires has then been captured.
+  assign counting = taking && (settle_r == '0);
+
   // Consecutive clocks without a sample of the channel, zero disables
   assign quiet_nxt = quiet_r + 1'b1;
-  assign timeout_hit = taking && !tap_hit && (cmd_r.timeout != '0) && (quiet_nxt == cmd_r.timeout);
+  assign timeout_hit = counting && !tap_hit && (cmd_r.timeout != '0) &&
+      (quiet_nxt == cmd_r.timeout);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (accept) begin
+      settle_r <= ACQ_SETTLE_W'(ACQ_TAP_DELAY - 1);
+    end else if (settle_r != '0) begin
+      settle_r <= settle_r - 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
@@ -103,7 +122,7 @@ module glj_acq
       if (tap_hit) begin
         taken_r <= taken_r + 1'b1;
         quiet_r <= '0;
-      end else if (taking) begin
+      end else if (counting) begin
         quiet_r <= quiet_nxt;
       end
 
@@ -243,18 +262,24 @@ module glj_acq
       .o_remainder(rem_value)
   );
 
+  // An aborted capture still reports h0, so the remainder is owned until it
+  // is done unless a new command or a STOP ends the search.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || accept || stop_hit) begin
+      rem_owned_r <= 1'b0;
+    end else if (rem_start) begin
+      rem_owned_r <= 1'b1;
+    end else if (rem_done) begin
+      rem_owned_r <= 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
-      rem_owned_r <= 1'b0;
-      setup1_r    <= 1'b0;
-      setup2_r    <= 1'b0;
+      setup1_r <= 1'b0;
+      setup2_r <= 1'b0;
     end else begin
-      if (rem_start) begin
-        rem_owned_r <= 1'b1;
-      end else if (rem_done) begin
-        rem_owned_r <= 1'b0;
-      end
-      setup1_r <= rem_done && rem_owned_r;
+      setup1_r <= rem_done && rem_owned_r && (state_r == ACQ_CAPTURE);
       setup2_r <= setup1_r;
     end
   end
@@ -329,7 +354,7 @@ module glj_acq
         end
         ACQ_CAPTURE: begin
           if (timeout_hit) begin
-            state_r <= ACQ_REPORT;
+            state_r <= (taken_r == '0) ? ACQ_REPORT : ACQ_ABORT;
           end else if (capture_done && replica_filled) begin
             state_r <= ACQ_STREAM;
           end
@@ -351,6 +376,11 @@ module glj_acq
         end
         ACQ_DECIDE: begin
           if (decide_done) begin
+            state_r <= ACQ_REPORT;
+          end
+        end
+        ACQ_ABORT: begin
+          if (!rem_owned_r) begin
             state_r <= ACQ_REPORT;
           end
         end
@@ -556,6 +586,7 @@ module glj_acq
   // Result
   // ==========================================================================
 
+  // An aborted capture that took a sample waits for its h0
   glj_acq_result_t result_r;
 
   always_ff @(posedge i_clk) begin
@@ -566,6 +597,8 @@ module glj_acq
       result_r.aborted     <= 1'b1;
       result_r.gain_change <= gain_change_r;
       result_r.s0          <= (taken_r == '0) ? '0 : s0_r;
+    end else if ((state_r == ACQ_ABORT) && !rem_owned_r) begin
+      result_r.h0 <= h0_r;
     end else if ((state_r == ACQ_DECIDE) && decide_done) begin
       result_r.ch          <= cmd_r.ch;
       result_r.gen         <= cmd_r.gen;
@@ -620,6 +653,26 @@ module glj_acq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_rd_en |->
       (capture_done && (32'(buf_rd_addr) < ACQ_BUF_DEPTH)))
   else $error("buffer read before the capture ended");
+
+  a_no_timeout_in_settle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (settle_r != '0) |-> !timeout_hit)
+  else $error("capture timed out before its first port clock reached the tap");
+
+  // The wait of an aborted capture for h0 ends within one remainder run
+  int abort_clocks_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r != ACQ_ABORT)) begin
+      abort_clocks_r <= 0;
+    end else begin
+      abort_clocks_r <= abort_clocks_r + 1;
+    end
+  end
+
+  a_abort_wait_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ACQ_ABORT) |-> (abort_clocks_r <= INDEX_W + 2))
+  else $error("aborted capture still waits for h0 after %0d clocks", abort_clocks_r);
 
   a_taps_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

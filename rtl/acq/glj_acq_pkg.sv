@@ -21,6 +21,11 @@ package glj_acq_pkg;
   localparam int ACQ_BUF_W = 32;
   localparam int ACQ_SAMPLE_COUNT_W = $clog2(ACQ_CAPTURE_SAMPLES) + 1;
 
+  // Clocks from a transfer on s_axis_sample to the capture tap, through
+  // glj_head (2), glj_interp (17) and glj_nco (10)
+  localparam int ACQ_TAP_DELAY = 29;
+  localparam int ACQ_SETTLE_W = $clog2(ACQ_TAP_DELAY);
+
   // One captured sample, I in the low nibble
   typedef struct packed {
     logic signed [ACQ_QUANT_W-1:0] q;
@@ -125,7 +130,8 @@ package glj_acq_pkg;
     ACQ_FILL    = 3'd3,
     ACQ_DRAIN   = 3'd4,
     ACQ_DECIDE  = 3'd5,
-    ACQ_REPORT  = 3'd6
+    ACQ_REPORT  = 3'd6,
+    ACQ_ABORT   = 3'd7
   } glj_acq_state_e;
 
 endpackage

@@ -334,6 +334,40 @@ module glj_top
   a_segment_fifo_never_overflows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !segment_fifo_overflow)
   else $error("segment FIFO overflow");
+
+  // The acquisition timeout counts port clocks at the capture tap, so every
+  // sample must leave glj_nco exactly ACQ_TAP_DELAY clocks after its transfer
+  localparam int TAP_DELAY = glj_acq_pkg::ACQ_TAP_DELAY;
+
+  logic            port_valid_d[TAP_DELAY];
+  logic [CH_W-1:0] port_ch_d   [TAP_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < TAP_DELAY; stage++) begin
+        port_valid_d[stage] <= 1'b0;
+      end
+    end else begin
+      port_valid_d[0] <= s_axis_sample_tvalid && s_axis_sample_tready &&
+          (32'(s_axis_sample_tuser) < NUM_CHANNELS);
+      for (int stage = 1; stage < TAP_DELAY; stage++) begin
+        port_valid_d[stage] <= port_valid_d[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    port_ch_d[0] <= s_axis_sample_tuser;
+    for (int stage = 1; stage < TAP_DELAY; stage++) begin
+      port_ch_d[stage] <= port_ch_d[stage-1];
+    end
+  end
+
+  a_tap_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (nco.valid == port_valid_d[TAP_DELAY-1]) &&
+      (!nco.valid || (nco.sb.ch == port_ch_d[TAP_DELAY-1])))
+  else $error("sample at the capture tap not %0d clocks after its transfer", TAP_DELAY);
 `endif
 
 endmodule

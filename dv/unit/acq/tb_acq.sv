@@ -20,6 +20,13 @@ module tb_acq
   localparam int RESET_CYCLES = 5;
   localparam int STOP_QUIET = 3000;
   localparam int ABORT_SLACK = 3;
+
+  // Samples reach the tap 29 clocks after their transfer on s_axis_sample
+  // (interface specification, section 11.2), so the port clock of the command
+  // is at the tap 28 clocks after the command is taken. An aborted capture
+  // with a sample also waits for h0, 36 clocks after its first sample.
+  localparam int TAP_DELAY = 29;
+  localparam int H0_CLOCKS = 36;
   localparam int CONTENTION_RATE = 30;
   localparam int GAIN_RATE = 400;
   localparam int MIN_CHECKS = 2000;
@@ -118,13 +125,13 @@ module tb_acq
   // ==========================================================================
 
   TestResult              test;
-  SearchSpec              plan               [           $];
+  SearchSpec              plan                [           $];
   PolyTable               polys;
   SearchSpec              spec;
   bit                     target_enabled;
   bit                     contention_on;
   int                     noise_seed;
-  int unsigned            chan_index         [NUM_CHANNELS];
+  int unsigned            chan_index          [NUM_CHANNELS];
 
   bit                     cmd_pending;
   glj_acq_cmd_t           cmd_next;
@@ -133,19 +140,20 @@ module tb_acq
 
   bit                     capturing;
   int                     captured;
-  int                     raw_i              [     CAPTURE];
-  int                     raw_q              [     CAPTURE];
+  int                     raw_i               [     CAPTURE];
+  int                     raw_q               [     CAPTURE];
   int unsigned            s0_seen;
   longint                 accept_cycle;
+  longint                 first_capture_cycle;
   longint                 last_capture_cycle;
   longint                 last_target_cycle;
   bit                     gain_expected;
 
-  glj_acq_result_t        results            [           $];
-  longint                 result_cycles      [           $];
-  logic            [31:0] buffer_words       [           $];
-  int                     buffer_addrs       [           $];
-  glj_acq_final_t         finals             [           $];
+  glj_acq_result_t        results             [           $];
+  longint                 result_cycles       [           $];
+  logic            [31:0] buffer_words        [           $];
+  int                     buffer_addrs        [           $];
+  glj_acq_final_t         finals              [           $];
 
   int                     searches_checked;
   int                     detections;
@@ -155,6 +163,12 @@ module tb_acq
   function automatic bit is_target(glj_nco_out_t sample);
     return (spec != null) && sample.valid && sample.sb.active && sample.sb.acq &&
         (32'(sample.sb.ch) == spec.ch) && (32'(sample.sb.gen) == spec.gen);
+  endfunction
+
+  // A lead-in keeps the channel's samples away from the tap until that many
+  // clocks after the command, as the input pipeline does after a start
+  function automatic bit target_open();
+    return (spec.lead_in < 0) || (capturing && (cycle >= accept_cycle + spec.lead_in));
   endfunction
 
   function automatic int clip(real value);
@@ -204,7 +218,7 @@ module tb_acq
     sample = junk[$bits(glj_nco_out_t)-1:0];
     sample.valid = 1'b0;
     roll = $urandom_range(99);
-    if ((spec != null) && target_enabled && (roll < spec.density)) begin
+    if ((spec != null) && target_enabled && target_open() && (roll < spec.density)) begin
       ch = spec.ch;
       pilot_sample(chan_index[ch], value_i, value_q);
       sample.valid        = 1'b1;
@@ -269,6 +283,7 @@ module tb_acq
         if (capturing && (captured < CAPTURE)) begin
           if (captured == 0) begin
             s0_seen = tap.sb.index;
+            first_capture_cycle = cycle;
           end
           raw_i[captured] = int'(tap.acq_sample.i);
           raw_q[captured] = int'(tap.acq_sample.q);
@@ -447,22 +462,47 @@ module tb_acq
     searches_checked++;
   endtask
 
+  // The quiet count starts on the command's port clock, at the tap
+  // TAP_DELAY - 1 clocks after the command, or at the last captured sample
   task automatic check_abort(SearchSpec s);
     glj_acq_result_t actual;
+    longint count_start;
     longint quiet;
+    longint latest;
+    longint h0;
     actual = results.pop_front();
-    quiet  = result_cycles.pop_front() - ((captured == 0) ? accept_cycle : last_capture_cycle);
+    count_start = accept_cycle + TAP_DELAY - 1;
+    if ((captured != 0) && (last_capture_cycle > count_start)) count_start = last_capture_cycle;
+    quiet  = result_cycles.pop_front() - count_start;
+    latest = s.timeout;
+    if ((captured != 0) && (first_capture_cycle + H0_CLOCKS - count_start > latest)) begin
+      latest = first_capture_cycle + H0_CLOCKS - count_start;
+    end
+    h0 = (captured == 0) ? 0 :
+        modulo(longint'(uint_t'(s0_seen - s.start_index)), 2 * longint'(s.code.period));
     test.compare({s.label, " abort channel"}, actual.ch, s.ch);
     test.compare({s.label, " abort generation"}, actual.gen, s.gen);
     test.compare({s.label, " aborted"}, actual.aborted, 1);
     test.compare({s.label, " abort detected"}, actual.detected, 0);
     test.compare({s.label, " abort gain change"}, actual.gain_change, gain_expected);
     test.compare({s.label, " abort s0"}, actual.s0, (captured == 0) ? 0 : s0_seen);
+    test.compare({s.label, " abort h0"}, actual.h0, h0);
+    test.compare({s.label, " abort noise sum"}, actual.noise_sum, 0);
     test.compare({s.label, " abort cells"}, actual.cells, 0);
-    test.check(
-        (quiet >= s.timeout) && (quiet <= s.timeout + ABORT_SLACK), $sformatf(
-        "%s: aborted %0d clocks after the last sample, timeout %0d", s.label, quiet, s.timeout));
-    $display("%s: aborted after %0d samples, %0d quiet clocks", s.label, captured, quiet);
+    for (int rank = 0; rank < PEAKS; rank++) begin
+      test.compare($sformatf("%s abort peak %0d position", s.label, rank),
+                   actual.peaks[rank].position, 0);
+      test.compare($sformatf("%s abort peak %0d energy", s.label, rank), actual.peaks[rank].energy,
+                   0);
+    end
+    test.check((quiet >= s.timeout) && (quiet <= latest + ABORT_SLACK), $sformatf(
+               "%s: aborted %0d clocks after the last sample or the command's port clock, timeout %0d",
+               s.label,
+               quiet,
+               s.timeout
+               ));
+    $display("%s: aborted after %0d samples, %0d quiet clocks, s0 %0d h0 %0d", s.label, captured,
+             quiet, actual.s0, actual.h0);
     aborts_checked++;
   endtask
 
@@ -772,6 +812,34 @@ module tb_acq
     s = pilot_search("sparse capture", code, 50);
     s.density = 8;
     s.timeout = 1500;
+    plan.push_back(s);
+
+    // The channel's first samples reach the tap 20 clocks after the command
+    // and then come every clock, which a short timeout must not abort
+    s = pilot_search("timeout 13 every clock", code, 50);
+    s.density = 100;
+    s.lead_in = 20;
+    s.timeout = 13;
+    plan.push_back(s);
+
+    // First sample on the command's own port clock, timeout of one clock
+    s = pilot_search("timeout 1 every clock", code, 50);
+    s.density = 100;
+    s.lead_in = TAP_DELAY - 1;
+    s.timeout = 1;
+    plan.push_back(s);
+
+    s = pilot_search("timeout 13 no sample", code, 50);
+    s.stop_after = 0;
+    s.timeout = 13;
+    plan.push_back(s);
+
+    // One sample, then nothing, so the abort waits for h0
+    s = pilot_search("timeout 1 after one sample", code, 50);
+    s.density = 100;
+    s.lead_in = 25;
+    s.stop_after = 1;
+    s.timeout = 1;
     plan.push_back(s);
   endfunction
 
