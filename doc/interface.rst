@@ -1236,8 +1236,10 @@ three words. Its fields are listed in the following tables.
    * - [26:0]
      - Position of peak 3
 
-An aborted capture reports zero energies, positions, noise sum and cells, and
-unused peak entries are zero.
+An aborted capture reports the S0 of the first sample it took and
+h0 = (S0 - S_A) mod 2P, with zero energies, positions, noise sum and cells.
+S0 and h0 are zero when the aborted capture took no sample. Unused peak
+entries are zero.
 
 11. Acquisition
 ===============
@@ -1282,8 +1284,12 @@ AGC_SETPOINT >= ceil(385.318 (k + 1.5)), or 0 if there is none. The reset
 setpoint 4818 gives s = 11. The shift, ACQ_THRESHOLD and ACQ_TIMEOUT are
 taken when the channel's search command is issued.
 
-The capture is aborted when ACQ_TIMEOUT consecutive clocks pass without a
-sample of the channel. A value of zero disables the limit.
+Samples reach the capture exactly 29 clocks after their transfer on
+s_axis_sample, and the capture takes those that arrive after the clock on
+which it begins. It is aborted when ACQ_TIMEOUT consecutive clocks pass
+without a transfer of the channel on s_axis_sample, counted from the clock on
+which the capture begins, so every sample transferred before the limit is
+reached is still captured. A value of zero disables the limit.
 
 11.3 Search and decision
 ------------------------
