@@ -1319,8 +1319,10 @@ three words. Its fields are listed in the following tables.
    * - [26:0]
      - Position of peak 3
 
-An aborted capture reports zero energies, positions, noise sum and cells, and
-unused peak entries are zero.
+An aborted capture reports the S0 of the first sample it took and
+h0 = (S0 - S_A) mod 2P, with zero energies, positions, noise sum and cells.
+S0 and h0 are zero when the aborted capture took no sample. Unused peak
+entries are zero.
 
 11. Acquisition
 ===============
@@ -1368,8 +1370,12 @@ of the channel ahead of it in the queue begins, or at once when the channel
 reaches the head of the queue with no command waiting. The moment lies
 between the channel's entry to the queue and the start of its capture.
 
-The capture is aborted when ACQ_TIMEOUT consecutive clocks pass without a
-sample of the channel. A value of zero disables the limit.
+Samples reach the capture exactly 29 clocks after their transfer on
+s_axis_sample, and the capture takes those that arrive after the clock on
+which it begins. It is aborted when ACQ_TIMEOUT consecutive clocks pass
+without a transfer of the channel on s_axis_sample, counted from the clock on
+which the capture begins, so every sample transferred before the limit is
+reached is still captured. A value of zero disables the limit.
 
 11.3 Search and decision
 ------------------------
