@@ -985,8 +985,8 @@ global registers are listed below.
      - ACQ_TIMEOUT
      - RW
      - 0x0000FFFF
-     - [15:0], clocks without a captured sample before a capture is
-       aborted, 0 for no limit
+     - [15:0], clocks without a transfer of the channel before a capture
+       is aborted (section 11.2), 0 for no limit
 
 The channel bank is listed below.
 
