@@ -202,6 +202,19 @@ ROMs, which become logic, pass. Writable arrays are held to 4096 bits by
 as well. ``make synth`` runs the steps ``synth`` and ``floorplan`` for each
 build in ``build/synth/<build>`` and then ``scripts/synth_report.tcl``.
 
+``-noabc`` removes only the generic ABC pass of the Yosys ``synth`` script.
+The flow still maps every combinational gate to ASAP7 cells with its own
+``abc`` call and speed script (``abc_speed.script``), which maps the logic in
+five rounds for delay and then buffers and sizes the gates against the
+driving cell and load of the flow. The flow takes the clock period for that
+call from the first ``set clk_period`` line of the constraints and passes it
+as ``-D 2604``. Yosys puts this value only into a ``{D}`` placeholder of the
+script, and the speed script of the flow has none, so the mapping does not
+depend on the period. The synth step of ``glj_acq_peaks``, run by hand with
+the flow's variables of ``make pnr-acq_peaks``, wrote ``2604`` to its clock
+period file and gave the same netlist, 3,347 cells, as the same step with an
+empty clock period file.
+
 The constraints in ``syn/constraints.sdc`` are given in the following table.
 Every input but the clock and every output has its own minimum and maximum
 delay.

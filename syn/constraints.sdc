@@ -3,9 +3,10 @@
 # One 384 MHz clock with I/O budgets
 # ============================================================================
 
-# ASAP7 time unit is the picosecond.
+# ASAP7 time unit is the picosecond. The flow reads ABC's delay target from
+# the first "set clk_period" line of this file, so the name must stay.
 set clock_port i_clk
-set clock_period 2604
+set clk_period 2604
 
 # External budgets as a fraction of the period
 set input_delay_max_fraction 0.30
@@ -17,7 +18,7 @@ set output_delay_min_fraction 0.05
 # Clock
 # ============================================================================
 
-create_clock -name core_clock -period $clock_period [get_ports $clock_port]
+create_clock -name core_clock -period $clk_period [get_ports $clock_port]
 
 # ============================================================================
 # Inputs and outputs
@@ -36,10 +37,10 @@ if {$reference_pin eq ""} {
 }
 
 set_input_delay -clock core_clock -reference_pin $reference_pin \
-  -max [expr {$clock_period * $input_delay_max_fraction}] $data_inputs
+  -max [expr {$clk_period * $input_delay_max_fraction}] $data_inputs
 set_input_delay -clock core_clock -reference_pin $reference_pin \
-  -min [expr {$clock_period * $input_delay_min_fraction}] $data_inputs
+  -min [expr {$clk_period * $input_delay_min_fraction}] $data_inputs
 set_output_delay -clock core_clock -reference_pin $reference_pin \
-  -max [expr {$clock_period * $output_delay_max_fraction}] $data_outputs
+  -max [expr {$clk_period * $output_delay_max_fraction}] $data_outputs
 set_output_delay -clock core_clock -reference_pin $reference_pin \
-  -min [expr {$clock_period * $output_delay_min_fraction}] $data_outputs
+  -min [expr {$clk_period * $output_delay_min_fraction}] $data_outputs
