@@ -224,19 +224,41 @@ delay.
 
    * - Constraint
      - Value
+     - Source
    * - Clock ``i_clk``
      - 2604 ps (384 MHz)
-   * - Input delay, max / min
-     - 30 % / 5 % of the period
-   * - Output delay, max / min
-     - 30 % / 5 % of the period
+     - Requirements
+   * - Input delay, max
+     - 781.2 ps (30 % of the period)
+     - Budget of the logic before the port
+   * - Input delay, min
+     - 32 ps
+     - Fastest clock-to-Q of the WC and BC flops (``DFFHQNx1_ASAP7_75t_R``,
+       CLK to QN falling at BC, 32.2 ps at the smallest transition and load)
+   * - Output delay, max
+     - 781.2 ps (30 % of the period)
+     - Budget of the logic after the port
+   * - Output delay, min
+     - −50 ps
+     - Hold of every register-file and RAM macro input (50 ps)
    * - Reference of the port delays
      - Clock at the clock pin of the first edge-triggered register
+     -
 
 The port delays are taken from the clock as it arrives at a register's clock
 pin (``-reference_pin``), because the registers on the other side of every
 port hang on the same balanced clock tree. Before the clock tree that latency
 is zero, so synthesis and floorplan see the budgets of the ideal clock.
+
+The minimum delays are those of a port wired straight between registers. An
+input can change no earlier than the fastest flop can launch it, and an
+output must hold for the largest hold requirement of a pin that can receive
+it. The register files and the RAM ask for 50 ps at every input, and the
+flop D pins ask for at most 22.7 ps at BC and 41.5 ps at WC while the clock
+transition stays below 80 ps. A flop that drives an output straight
+therefore needs hold buffers at BC, where its clock-to-Q is 32 ps to 48 ps.
+The maximum delays leave 70 % of the period on each side of a port, so a path
+through two units is timed as a whole only in the synthesis of ``glj_top``.
 
 The report ``build/synth/<build>/report.txt`` lists, for each unit (the first
 level of instance names), its cell count, macro count, area and the worst
@@ -569,19 +591,20 @@ floorplan of ``make synth``.
 6.1 Port budgets
 ----------------
 
-The earlier layouts took the port delays from the ideal clock. After the
-clock tree the registers of a unit then see their clock some 200 ps to
-250 ps late at WC, while an input still arrives 130 ps (5 %) after the ideal
-edge, so every input path failed hold by about the insertion delay and the
-clock tree step padded it with hold buffers. In ``freq_finalise`` the input
-``i_snapshot`` is written straight into the register files of the snapshot
-FIFO. There the clock tree step found 1,462 hold endpoints, stopped at the
-resizer's buffer limit after 4,936 buffers and left −165 ps. With the
-delays taken at a register's clock pin, the same step, run by hand on the
-same placement,
-found 7 endpoints (worst −8.1 ps, read and write addresses of the FIFO) and
-cleared them with 7 buffers. The units in the README table that were laid out
-before this change are marked there.
+A unit laid out alone sees its neighbours only through the port delays of
+section 5. They are taken at a register's clock pin, so they move with the
+clock insertion delay of the unit, some 200 ps to 250 ps at WC. Against the
+ideal clock every input would miss hold by about that delay, and the clock
+tree step of ``freq_finalise`` stopped at the resizer's buffer limit after
+4,936 hold buffers with −165 ps left.
+
+Hold at the ports is checked with a 32 ps input and a 50 ps output
+requirement, the figures of a port wired straight between registers
+(section 5). The skew between the clock trees of two units is not modelled,
+because ``glj_top`` is not timed after a clock tree. The layouts made before
+these minimum delays took 130 ps (5 % of the period) on both sides of every
+port, which credited each input with about 95 ps that its neighbour does not
+give. Section 6.4 says which layouts ran with which delays.
 
 6.2 Hold after detailed route
 -----------------------------
@@ -655,8 +678,9 @@ corners. On the clock tree result of ``acq_energy``, a repair run by hand
 with a margin of 20 ps finds
 254 endpoints and inserts 221 buffers. Of these endpoints, 137 are
 register-file inputs (all 128 write data bits of both register files) and
-116 are flops fed from input ports, whose hold at WC is the 5 % minimum
-input delay against a clock insertion delay of about 210 ps.
+116 are flops fed from input ports, whose hold at WC was then the 5 %
+minimum input delay of the ideal clock against a clock insertion delay of
+about 210 ps.
 
 The repair was tried on ``acq_energy`` by running the detailed-route and
 fill steps with the script by hand on a copy
@@ -826,9 +850,11 @@ The figures of every unit laid out are printed by ``make pnr-report`` and
 kept in the layout table of the README, which also says whether a unit ran
 with the port delays of section 6.1 and the repair after detailed route of
 section 6.2. A unit laid out before one or both of these changes has not been
-run again. The figures are taken with the constraints of section 5,
-parasitics extracted from the routing and power at the WC corner with the
-default switching activity of the tool. Every unit laid out meets setup with
+run again. The figures are taken with parasitics extracted from the routing
+and power at the WC corner with the default switching activity of the tool.
+Every layout in the README table ran with the minimum port delays of 130 ps
+(section 6.1). The layouts with the constraints of section 5 are listed at
+the end of this section. Every unit laid out meets setup with
 margin and ends without DRC violations.
 
 Fourteen of the twenty layout units have been laid out. ``ctrl_rec``,
