@@ -214,10 +214,13 @@ synth-$(1):
 	@echo "synth: $(1), log $(SYNTH_ROOT)/$(1)/flow.log"
 	@TMPDIR=/tmp $$(SYNTH_FLOW_$(1)) synth floorplan > $(SYNTH_ROOT)/$(1)/flow.log 2>&1 \
 	  || { tail -n 40 $(SYNTH_ROOT)/$(1)/flow.log; exit 1; }
-	@TMPDIR=/tmp $$(SYNTH_FLOW_$(1)) RUN_SCRIPT=$(ROOT)/scripts/synth_report.tcl \
+	@scripts/clock_period_check.sh $(SYNTH_ROOT)/$(1)/results/asap7/$(SYNTH_TOP)/base/clock_period.txt
+	@rm -f $(SYNTH_ROOT)/$(1)/report.txt; status=0; \
+	  TMPDIR=/tmp $$(SYNTH_FLOW_$(1)) RUN_SCRIPT=$(ROOT)/scripts/synth_report.tcl \
 	  GLJ_REPORT=$(ROOT)/$(SYNTH_ROOT)/$(1)/report.txt run > $(SYNTH_ROOT)/$(1)/report.log 2>&1 \
-	  || { tail -n 40 $(SYNTH_ROOT)/$(1)/report.log; exit 1; }
-	@cat $(SYNTH_ROOT)/$(1)/report.txt
+	  || status=1; \
+	  if [ -f $(SYNTH_ROOT)/$(1)/report.txt ]; then cat $(SYNTH_ROOT)/$(1)/report.txt; fi; \
+	  if [ $$$$status -ne 0 ]; then tail -n 20 $(SYNTH_ROOT)/$(1)/report.log; exit 1; fi
 endef
 
 $(foreach build,$(BUILDS),$(eval $(call synth_rules,$(build))))

@@ -51,9 +51,11 @@ The targets and their pass criteria are listed in the following table.
    * - ``make pnr-report-check``
      - Python
      - The layout report reader accepts a good report and fails on each
-       broken case of dv/tests/cases/pnr_report (a missing file, section or
-       key, a line it cannot parse, a report cut short, estimated parasitics,
-       a DRC count that the report and the log give differently)
+       broken case of dv/tests/cases/pnr_report with its own message (a
+       missing file, section or key, a line it cannot parse, a report cut
+       short, estimated parasitics, a DRC count that the report and the log
+       give differently, negative setup or hold slack at WC or at BC, slack
+       printed as −0.000, DRC violations, unrouted nets)
    * - ``make formal``
      - SymbiYosys (smtbmc, abc pdr)
      - Every proof of the formal verification document is decided and holds, and the Verilator
@@ -72,7 +74,9 @@ The targets and their pass criteria are listed in the following table.
      - Every eqy proof in formal/eqy is proved, one line per fault
    * - ``make synth``
      - OpenROAD flow, ASAP7
-     - Synthesis and floorplan finish for each build
+     - Synthesis and floorplan finish for each build, ABC gets the clock
+       period, and no path but those from ``i_rst_n`` has negative setup or
+       hold slack at WC or BC after floorplan
    * - ``make gls``
      - Verilator 5.052 on the netlists of ``make synth``
      - ``top_full_load`` passes on the synthesized netlist of each build
@@ -82,8 +86,10 @@ The targets and their pass criteria are listed in the following table.
        unknown state, in each build
    * - ``make pnr``
      - OpenROAD flow, ASAP7
-     - Every layout unit of section 6 is routed and reported, and
-       ``make pnr-report`` reads every report
+     - Every layout unit of section 6 is routed and reported with no
+       negative setup or hold slack at WC or BC, no DRC violation after
+       detailed route and no unrouted net, and ``make pnr-report`` reads
+       every report
    * - ``make ci``
      - All of the above but ``mutants-eqy``, synthesis, netlist simulation
        and layout
@@ -262,8 +268,14 @@ through two units is timed as a whole only in the synthesis of ``glj_top``.
 
 The report ``build/synth/<build>/report.txt`` lists, for each unit (the first
 level of instance names), its cell count, macro count, area and the worst
-setup slack of paths ending in and starting from the unit. Paths from
-``i_rst_n`` are left out because the reset is not buffered before placement.
+setup slack of paths ending in and starting from the unit. It ends with the
+worst setup and hold slack at WC and at BC. Paths from ``i_rst_n`` are left
+out because the reset is not buffered before placement. ``make synth-<build>``
+fails when the clock period file of the synth step holds no number, when the
+report cannot be written, and when any of the four slacks is negative. The
+report is printed in each case. No hold repair runs before the clock tree,
+so hold at this stage is that of the ideal clock with the port delays of the
+table above.
 
 5.1 Netlist simulation
 ----------------------
@@ -515,11 +527,36 @@ route in the OpenROAD flow, with the settings of section 5, because the whole
 runs at its shipped parameters in ``build/pnr/<unit>``, with
 ``PNR_CORES`` threads (``JOBS`` by default). After the route,
 ``scripts/pnr_metrics.tcl`` writes the unit's figures and
-``scripts/pnr_report.py`` prints one row per unit: area, utilisation, macros,
-worst and total negative setup slack at WC, worst hold slack at BC, DRC
-violations after detailed route and total power at WC. The report fails on a
-missing file, a missing section or a line that it cannot parse.
-``make pnr-report`` prints the table again from the reports on disk. A unit
+``scripts/pnr_report.py`` prints one row per unit. The columns are listed in
+the following table.
+
+.. list-table:: Columns of the layout table
+   :header-rows: 1
+
+   * - Column
+     - Content
+   * - ``Area um2``, ``Core um2``, ``Util %``, ``Macros``
+     - Cell and macro area, core area, utilisation and macro count
+   * - ``WNS WC ps``, ``TNS WC ps``, ``WNS BC ps``
+     - Worst setup slack at WC, total negative setup slack at WC, worst setup
+       slack at BC
+   * - ``WHS WC ps``, ``WHS BC ps``
+     - Worst hold slack at WC and at BC
+   * - ``DRC``
+     - Violations after the last detailed route, from its log, checked
+       against the count of its DRC report
+   * - ``Unrouted``
+     - Signal nets with two or more pins and no wire
+   * - ``Power mW``
+     - Total power at WC
+
+The slacks are taken on parasitics extracted from the routing. The report
+fails on a missing file, a missing section or a line that it cannot parse,
+and on a unit with negative setup or hold slack at either corner, a DRC
+violation or an unrouted net, after printing its row. ``make pnr-<unit>``
+also fails when ABC got no clock period, and ``make pnr`` fails when any unit
+fails. ``make pnr-report`` prints the table again from the reports on disk and
+fails in the same way. A unit
 that is too large for one run is laid out as its largest submodules or as a
 slice of a repeated array. Hold is repaired a last time after detailed
 route (section 6.2). The layout units are listed below.

@@ -1,6 +1,6 @@
 # ============================================================================
 # pnr_metrics.tcl
-# Area, macros, slack and power of one routed unit
+# Area, macros, slack, routing and power of one unit
 # ============================================================================
 #
 # Run by the flow's run target after detailed route, so RESULTS_DIR and the
@@ -73,6 +73,21 @@ proc corner_tns { corner } {
   return [sta::total_negative_slack -corner $corner -max]
 }
 
+# A signal net with two or more pins and no wire is unrouted.
+proc unrouted_nets { block } {
+  set count 0
+  foreach net [$block getNets] {
+    if { [$net isSpecial] } {
+      continue
+    }
+    set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+    if { $pins >= 2 && [$net getWire] eq "NULL" } {
+      incr count
+    }
+  }
+  return $count
+}
+
 set channel [open $::env(GLJ_REPORT) w]
 puts $channel "design $::env(DESIGN_NAME)"
 puts $channel "parasitics $parasitics"
@@ -88,12 +103,19 @@ puts $channel ""
 puts $channel "\[macros\]"
 puts $channel [format "count %d" $macros]
 puts $channel ""
-puts $channel "\[setup WC\]"
-puts $channel [format "wns_ps %.1f" [corner_slack WC max]]
-puts $channel [format "tns_ps %.1f" [corner_tns WC]]
-puts $channel ""
-puts $channel "\[hold BC\]"
-puts $channel [format "whs_ps %.1f" [corner_slack BC min]]
+foreach corner { WC BC } {
+  puts $channel "\[setup $corner\]"
+  puts $channel [format "wns_ps %.3f" [corner_slack $corner max]]
+  puts $channel [format "tns_ps %.3f" [corner_tns $corner]]
+  puts $channel ""
+}
+foreach corner { WC BC } {
+  puts $channel "\[hold $corner\]"
+  puts $channel [format "whs_ps %.3f" [corner_slack $corner min]]
+  puts $channel ""
+}
+puts $channel "\[route\]"
+puts $channel [format "unrouted_nets %d" [unrouted_nets $block]]
 puts $channel ""
 
 # Power at the slow corner, with the tool's default switching activity

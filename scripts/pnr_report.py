@@ -10,13 +10,14 @@ Usage: pnr_report.py PNR_ROOT UNIT [UNIT ...]
 
 Reads, for each unit, PNR_ROOT/UNIT/metrics.txt (written by
 scripts/pnr_metrics.tcl after detailed route) and the flow's detailed-route
-log, and prints one row per unit: area, utilisation, macros, worst and total
-negative setup slack at WC, worst hold slack at BC, DRC violations after
-detailed route and total power at WC. It exits non-zero on a missing report,
-a missing section or a line it cannot parse; no figure is ever defaulted.
+log, and prints one row per unit. It exits non-zero on a missing report, a
+missing section or a line it cannot parse, and on a unit that misses the
+sign-off criteria: negative setup or hold slack at WC or BC, a DRC violation
+after detailed route or an unrouted net. No figure is ever defaulted.
 """
 
 import glob
+import math
 import os
 import re
 import sys
@@ -25,7 +26,10 @@ SECTIONS = {
     "area": ["die_um2", "core_um2", "cell_um2", "macro_um2", "utilisation_pct", "cells"],
     "macros": ["count"],
     "setup WC": ["wns_ps", "tns_ps"],
+    "setup BC": ["wns_ps", "tns_ps"],
+    "hold WC": ["whs_ps"],
     "hold BC": ["whs_ps"],
+    "route": ["unrouted_nets"],
 }
 NUMBER = r"[-+]?(?:\d+\.?\d*|\.\d+)(?:[eE][-+]?\d+)?"
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.?\s*$")
@@ -131,6 +135,29 @@ def route_violations(unit_dir):
     return count
 
 
+def negative(value):
+    """True for a negative slack, including one printed as -0.000."""
+    return math.copysign(1.0, value) < 0
+
+
+def sign_off_misses(sections, drc):
+    """The sign-off criteria that a parsed unit misses."""
+    misses = []
+    for corner in ("WC", "BC"):
+        slack = sections[f"setup {corner}"]["wns_ps"]
+        if negative(slack):
+            misses.append(f"setup slack {slack} ps at {corner}")
+        slack = sections[f"hold {corner}"]["whs_ps"]
+        if negative(slack):
+            misses.append(f"hold slack {slack} ps at {corner}")
+    if drc:
+        misses.append(f"{drc} DRC violations")
+    unrouted = sections["route"]["unrouted_nets"]
+    if unrouted:
+        misses.append(f"{unrouted:.0f} unrouted nets")
+    return misses
+
+
 def main(argv):
     if len(argv) < 3:
         print(__doc__.strip(), file=sys.stderr)
@@ -138,6 +165,7 @@ def main(argv):
     root, units = argv[1], argv[2:]
     rows = []
     failed = False
+    missed = False
     for unit in units:
         unit_dir = os.path.join(root, unit)
         try:
@@ -147,6 +175,10 @@ def main(argv):
             print(f"pnr_report: {unit}: {error}", file=sys.stderr)
             failed = True
             continue
+        misses = sign_off_misses(sections, drc)
+        if misses:
+            print(f"pnr_report: {unit}: misses sign-off, {', '.join(misses)}", file=sys.stderr)
+            missed = True
         area = sections["area"]
         rows.append((
             unit,
@@ -156,20 +188,25 @@ def main(argv):
             f"{sections['macros']['count']:.0f}",
             f"{sections['setup WC']['wns_ps']:.0f}",
             f"{sections['setup WC']['tns_ps']:.0f}",
-            f"{sections['hold BC']['whs_ps']:.0f}",
+            f"{sections['setup BC']['wns_ps']:.0f}",
+            f"{sections['hold WC']['whs_ps']:.2f}",
+            f"{sections['hold BC']['whs_ps']:.2f}",
             f"{drc}",
+            f"{sections['route']['unrouted_nets']:.0f}",
             f"{power['Total'] * 1e3:.2f}",
         ))
     header = ("Unit", "Area um2", "Core um2", "Util %", "Macros", "WNS WC ps",
-              "TNS WC ps", "WHS BC ps", "DRC", "Power mW")
+              "TNS WC ps", "WNS BC ps", "WHS WC ps", "WHS BC ps", "DRC",
+              "Unrouted", "Power mW")
     widths = [max(len(str(row[col])) for row in rows + [header]) for col in range(len(header))]
     for row in [header] + rows:
         print("  ".join(str(value).rjust(width) if col else str(value).ljust(width)
                         for col, (value, width) in enumerate(zip(row, widths))))
     if failed:
         print("pnr_report: FAIL, a report above could not be read", file=sys.stderr)
-        return 1
-    return 0
+    if missed:
+        print("pnr_report: FAIL, a unit above misses the sign-off criteria", file=sys.stderr)
+    return 1 if failed or missed else 0
 
 
 if __name__ == "__main__":

@@ -152,12 +152,31 @@ puts $channel ""
 puts $channel [format "Total cells %d, flops %d, macros %d, worst slack %.0f ps" \
   $total_cells $total_flops $total_macros [sta::time_sta_ui $worst]]
 
-# Hold at the fast corner, with the clock still ideal before clock tree
-# synthesis
-set hold_paths [find_timing_paths -path_delay min -corner BC -group_path_count 1]
-if { [llength $hold_paths] == 0 } {
-  error "no hold path found at corner BC"
+# ============================================================================
+# Sign-off slack
+# ============================================================================
+
+# Setup and hold at both corners, with the clock still ideal before clock
+# tree synthesis and without hold repair. A negative slack fails the report
+# after it is written.
+puts $channel ""
+set misses {}
+foreach corner { WC BC } {
+  foreach { min_max check } { max setup min hold } {
+    set path_ends [find_timing_paths -path_delay $min_max -corner $corner -group_path_count 1]
+    if { [llength $path_ends] == 0 } {
+      close $channel
+      error "synth_report: no $check path at corner $corner"
+    }
+    set slack [sta::time_sta_ui [[lindex $path_ends 0] slack]]
+    puts $channel [format "Worst %s slack at %s %.2f ps (ideal clock)" $check $corner $slack]
+    if { $slack < 0 } {
+      lappend misses [format "%s %.2f ps at %s" $check $slack $corner]
+    }
+  }
 }
-puts $channel [format "Worst hold slack at BC %.0f ps (ideal clock)" \
-  [sta::time_sta_ui [[lindex $hold_paths 0] slack]]]
 close $channel
+
+if { [llength $misses] } {
+  error "synth_report: negative slack, [join $misses {, }]"
+}

@@ -69,6 +69,7 @@ pnr-$(1):
 	@echo "pnr: $(1) ($(PNR_TOP_$(1)) $(PNR_PARAMS_$(1))), log $(PNR_ROOT)/$(1)/flow.log"
 	@TMPDIR=/tmp $$(PNR_FLOW_$(1)) route > $(PNR_ROOT)/$(1)/flow.log 2>&1 \
 	  || { tail -n 40 $(PNR_ROOT)/$(1)/flow.log; exit 1; }
+	@scripts/clock_period_check.sh $(PNR_ROOT)/$(1)/results/asap7/$(PNR_TOP_$(1))/base/clock_period.txt
 	@TMPDIR=/tmp $$(PNR_FLOW_$(1)) RUN_SCRIPT=$(ROOT)/scripts/pnr_metrics.tcl \
 	  GLJ_REPORT=$(ROOT)/$(PNR_ROOT)/$(1)/metrics.txt run > $(PNR_ROOT)/$(1)/metrics.log 2>&1 \
 	  || { tail -n 40 $(PNR_ROOT)/$(1)/metrics.log; exit 1; }

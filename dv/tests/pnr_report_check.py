@@ -13,7 +13,14 @@ import tempfile
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 CASES = os.path.join(ROOT, "dv", "tests", "cases", "pnr_report")
 SCRIPT = os.path.join(ROOT, "scripts", "pnr_report.py")
-EXPECTED_ROW = ["unit", "1430", "3252", "44.0", "1", "-12", "-40", "27", "2", "3.43"]
+EXPECTED_ROW = ["unit", "1430", "3252", "44.0", "1", "928", "0", "1403", "61.30", "27.22", "0", "0", "3.43"]
+TWO_VIOLATIONS = """violation type: Short
+	srcs: net_a net_b
+	bbox = ( 10.1, 20.2 ) - ( 10.3, 20.4 ) on Layer M2
+violation type: Metal Spacing
+	srcs: net_c
+	bbox = ( 11.1, 21.2 ) - ( 11.3, 21.4 ) on Layer M3
+"""
 
 
 def build_unit(root, edit=None):
@@ -54,21 +61,48 @@ def drop_lines(path, start, count):
     rewrite(path, change)
 
 
+def replace(path, old, new):
+    rewrite(path, lambda text: text.replace(old, new))
+
+
+def append(path, text):
+    rewrite(path, lambda old: old + text)
+
+
+def route_violations(files, count):
+    replace(files["log"], "Number of violations = 0.", f"Number of violations = {count}.")
+    append(files["drc"], TWO_VIOLATIONS)
+
+
+# Each broken case and a fragment of the message it must fail with
 FAILING = {
-    "missing metrics": lambda f: os.remove(f["metrics"]),
-    "missing route log": lambda f: os.remove(f["log"]),
-    "missing DRC report": lambda f: os.remove(f["drc"]),
-    "missing hold section": lambda f: drop_lines(f["metrics"], "[hold BC]", 2),
-    "missing key": lambda f: drop_lines(f["metrics"], "tns_ps", 1),
-    "unparsed value": lambda f: rewrite(f["metrics"], lambda t: t.replace("wns_ps -12.5", "wns_ps n/a")),
-    "unknown line": lambda f: rewrite(f["metrics"], lambda t: t.replace("[macros]\n", "[macros]\nslack met\n")),
-    "cut short": lambda f: rewrite(f["metrics"], lambda t: t.replace("[end]\n", "")),
-    "no power total": lambda f: drop_lines(f["metrics"], "Total", 1),
-    "unparsed power line": lambda f: rewrite(f["metrics"], lambda t: t.replace("Pad  ", "Pad  n/a")),
-    "estimated parasitics": lambda f: rewrite(
-        f["metrics"], lambda t: t.replace("parasitics extracted", "parasitics estimated from placement")),
-    "no violation count": lambda f: rewrite(f["log"], lambda t: t.replace("Number of violations", "violations")),
-    "DRC report disagrees": lambda f: drop_lines(f["drc"], "violation type: Short", 3),
+    "missing metrics": (lambda f: os.remove(f["metrics"]), "missing report"),
+    "missing route log": (lambda f: os.remove(f["log"]), "expected one 5_2_route.log"),
+    "missing DRC report": (lambda f: os.remove(f["drc"]), "expected one 5_route_drc.rpt"),
+    "missing hold section at BC": (lambda f: drop_lines(f["metrics"], "[hold BC]", 2), "missing section [hold BC]"),
+    "missing hold section at WC": (lambda f: drop_lines(f["metrics"], "[hold WC]", 2), "missing section [hold WC]"),
+    "missing setup section at BC": (lambda f: drop_lines(f["metrics"], "[setup BC]", 3), "missing section [setup BC]"),
+    "missing route section": (lambda f: drop_lines(f["metrics"], "[route]", 2), "missing section [route]"),
+    "missing key": (lambda f: drop_lines(f["metrics"], "tns_ps", 1), "lacks tns_ps"),
+    "unparsed value": (lambda f: replace(f["metrics"], "wns_ps 928.412", "wns_ps n/a"), "cannot parse"),
+    "unparsed unrouted count": (lambda f: replace(f["metrics"], "unrouted_nets 0", "unrouted_nets none"), "cannot parse"),
+    "unknown line": (lambda f: replace(f["metrics"], "[macros]\n", "[macros]\nslack met\n"), "cannot parse"),
+    "cut short": (lambda f: replace(f["metrics"], "[end]\n", ""), "cut short"),
+    "no power total": (lambda f: drop_lines(f["metrics"], "Total", 1), "Total row"),
+    "unparsed power line": (lambda f: replace(f["metrics"], "Pad  ", "Pad  n/a"), "cannot parse power line"),
+    "estimated parasitics": (lambda f: replace(
+        f["metrics"], "parasitics extracted", "parasitics estimated from placement"), "not extracted"),
+    "no violation count": (lambda f: replace(f["log"], "Number of violations", "violations"), "no 'Number of violations'"),
+    "DRC report disagrees": (lambda f: append(f["drc"], TWO_VIOLATIONS), "lists 2 violations, log says 0"),
+    "negative setup at WC": (lambda f: replace(f["metrics"], "wns_ps 928.412\ntns_ps 0.000",
+                                               "wns_ps -12.500\ntns_ps -40.000"), "setup slack -12.5 ps at WC"),
+    "negative setup at BC": (lambda f: replace(f["metrics"], "wns_ps 1402.730\ntns_ps 0.000",
+                                               "wns_ps -3.100\ntns_ps -3.100"), "setup slack -3.1 ps at BC"),
+    "negative hold at WC": (lambda f: replace(f["metrics"], "whs_ps 61.304", "whs_ps -0.420"), "hold slack -0.42 ps at WC"),
+    "negative hold at BC": (lambda f: replace(f["metrics"], "whs_ps 27.216", "whs_ps -6.370"), "hold slack -6.37 ps at BC"),
+    "hold of -0.000 ps at BC": (lambda f: replace(f["metrics"], "whs_ps 27.216", "whs_ps -0.000"), "hold slack -0.0 ps at BC"),
+    "DRC violations": (lambda f: route_violations(f, 2), "2 DRC violations"),
+    "unrouted nets": (lambda f: replace(f["metrics"], "unrouted_nets 0", "unrouted_nets 3"), "3 unrouted nets"),
 }
 
 
@@ -91,7 +125,7 @@ def main():
         else:
             print("ok    good report")
 
-        for index, (name, edit) in enumerate(FAILING.items()):
+        for index, (name, (edit, expected)) in enumerate(FAILING.items()):
             case_root = os.path.join(scratch, f"case{index}")
             os.makedirs(case_root)
             build_unit(case_root, edit)
@@ -99,8 +133,12 @@ def main():
             if result.returncode == 0:
                 print(f"FAIL {name}: the reader passed")
                 failures += 1
+            elif expected not in result.stderr:
+                print(f"FAIL {name}: failed without '{expected}': {result.stderr.strip()}")
+                failures += 1
             else:
-                print(f"ok    {name}: {result.stderr.strip().splitlines()[0]}")
+                message = next(line for line in result.stderr.splitlines() if expected in line)
+                print(f"ok    {name}: {message}")
 
     print(f"pnr_report_check: {1 + len(FAILING) - failures} of {1 + len(FAILING)} cases pass")
     return 1 if failures else 0
