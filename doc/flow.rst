@@ -499,11 +499,17 @@ tables (section 7.2). The default build maps to 99 ``fakeregfile_32x46``,
 5 ``fakeregfile_128x64`` and one ``fakeram7_2048x39``, and the build with
 ``ACQ_EN = 0`` and ``FLL_EN = 0`` to 84 and 3 register files. The figures
 are those of the report of ``make synth-default`` and
-``make synth-acq0_fll0`` after floorplan, with wire-load models and no
-placement. The timing repair of the floorplan found no setup violation in
-either build. Hold is reported at the BC corner with an ideal clock, before
-the clock tree and any hold repair, and is −2 ps in both builds. The layout
-runs repair hold after the clock tree (section 6.2).
+``make synth-acq0_fll0`` after floorplan, before placement. The ASAP7
+libraries have no wire-load models, and neither the floorplan nor the report
+estimates wires, so every net is timed with the capacitance of its pins
+alone and the figures carry no wire delay. The report leaves out every path
+from ``i_rst_n``. The timing repair of the floorplan found no setup
+violation in either build. Hold was reported at the BC corner with an ideal
+clock, before the clock tree and any hold repair, and was −2 ps in both
+builds. These runs were made with the minimum port delays of 130 ps and
+before the slack check of section 5, which fails on that hold. Neither build
+has been synthesized since. The layout runs repair hold after the clock tree
+(section 6.2).
 
 In both builds the worst path runs from the channel register of an APB
 access in ``glj_ctrl`` to the write mask of its configuration table
