@@ -641,9 +641,9 @@ ideal clock every input would miss hold by about that delay, and the clock
 tree step of ``freq_finalise`` stopped at the resizer's buffer limit after
 4,936 hold buffers with −165 ps left.
 
-Hold at the ports is checked with a 32 ps input and a 50 ps output
-requirement, the figures of a port wired straight between registers
-(section 5). The skew between the clock trees of two units is not modelled,
+Hold at the ports is checked with inputs that change 32 ps after the clock
+and outputs that must hold for 50 ps after it, the figures of a port wired
+straight between registers (section 5). The skew between the clock trees of two units is not modelled,
 because ``glj_top`` is not timed after a clock tree. The layouts made before
 these minimum delays took 130 ps (5 % of the period) on both sides of every
 port, which credited each input with about 95 ps that its neighbour does not
