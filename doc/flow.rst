@@ -886,6 +886,41 @@ on the machine.
 
 The cell counts are those after the layout.
 
+The runs with the constraints of section 5 ran with 3 threads, two layouts
+at a time, beside simulation jobs on the machine. Their step times are given
+in the following table, from the elapsed-time summary of the flow.
+
+.. list-table:: Step times of the runs with the constraints of section 5, min
+   :header-rows: 1
+
+   * - Step
+     - head (9,693 cells)
+     - acq_peaks (3,410 cells)
+   * - Synthesis
+     - 0.4
+     - 0.3
+   * - Floorplan and macro placement
+     - 2.2
+     - 0.4
+   * - Placement
+     - 2.8
+     - 0.9
+   * - Clock tree
+     - 0.5
+     - 0.3
+   * - Global route
+     - 4.9
+     - 0.8
+   * - Detailed route, repair after detailed route included
+     - 54.8
+     - 5.6
+   * - Total, fill included
+     - 65.7
+     - 8.3
+
+Detailed route of ``head`` ran 18 iterations before it reached no violation,
+and its repair after detailed route took one pass.
+
 6.4 Results
 -----------
 
@@ -957,6 +992,48 @@ following table.
      - ``make pnr-acq_energy`` with the repair after detailed route and the
        port delays of section 6.1 (82 hold buffers in its one pass)
      - −8.92 after the route, +0.09 after one repair pass
+
+The layouts run with the constraints of section 5 are listed in the
+following table. Both meet the sign-off criteria of section 6 and pass
+``make pnr-<unit>``.
+
+.. list-table:: Layouts with the constraints of section 5
+   :header-rows: 1
+
+   * - Figure
+     - ``make pnr-head``
+     - ``make pnr-acq_peaks``
+   * - Cells after synthesis / layout
+     - 8,726 / 9,693
+     - 3,347 / 3,410
+   * - Cell and macro area / core, µm²
+     - 1,411 / 3,252
+     - 479 / 1,150
+   * - Worst setup slack at WC / BC, ps
+     - +944.2 / +1,006.0
+     - +1,172.8 / +1,523.0
+   * - Worst hold slack at WC / BC, ps
+     - +9.12 / +1.78
+     - +12.92 / +9.77
+   * - Hold buffers in the clock tree, global route and repair after detailed
+       route
+     - 22, 16, 20
+     - 0, 0, 0
+   * - Worst hold slack at BC after detailed route, before its repair, ps
+     - −6.78
+     - +9.77
+   * - DRC violations, unrouted nets
+     - 0, 0
+     - 0, 0
+   * - Total power at WC, mW
+     - 3.42
+     - 0.42
+
+The worst hold path of ``head`` at BC runs from the input ``i_arm`` to the
+write data of its arm table (``fakeregfile_32x46``), which the load
+sequencer of ``glj_ctrl`` writes from its flops. With the input arriving
+32 ps after the clock at the reference register, the arm table's 50 ps hold
+and its own clock branch, it is met by +1.78 ps after the repair.
 
 7. Common cells
 ===============
