@@ -51,9 +51,11 @@ The targets and their pass criteria are listed in the following table.
    * - ``make pnr-report-check``
      - Python
      - The layout report reader accepts a good report and fails on each
-       broken case of dv/tests/cases/pnr_report (a missing file, section or
-       key, a line it cannot parse, a report cut short, estimated parasitics,
-       a DRC count that the report and the log give differently)
+       broken case of dv/tests/cases/pnr_report with its own message (a
+       missing file, section or key, a line it cannot parse, a report cut
+       short, estimated parasitics, a DRC count that the report and the log
+       give differently, negative setup or hold slack at WC or at BC, slack
+       printed as −0.000, DRC violations, unrouted nets)
    * - ``make formal``
      - SymbiYosys (smtbmc, abc pdr)
      - Every proof of the formal verification document is decided and holds, and the Verilator
@@ -72,7 +74,9 @@ The targets and their pass criteria are listed in the following table.
      - Every eqy proof in formal/eqy is proved, one line per fault
    * - ``make synth``
      - OpenROAD flow, ASAP7
-     - Synthesis and floorplan finish for each build
+     - Synthesis and floorplan finish for each build, ABC gets the clock
+       period, and no path but those from ``i_rst_n`` has negative setup or
+       hold slack at WC or BC after floorplan
    * - ``make gls``
      - Verilator 5.052 on the netlists of ``make synth``
      - ``top_full_load`` passes on the synthesized netlist of each build
@@ -82,8 +86,10 @@ The targets and their pass criteria are listed in the following table.
        unknown state, in each build
    * - ``make pnr``
      - OpenROAD flow, ASAP7
-     - Every layout unit of section 6 is routed and reported, and
-       ``make pnr-report`` reads every report
+     - Every layout unit of section 6 is routed and reported with no
+       negative setup or hold slack at WC or BC, no DRC violation after
+       detailed route and no unrouted net, and ``make pnr-report`` reads
+       every report
    * - ``make ci``
      - All of the above but ``mutants-eqy``, synthesis, netlist simulation
        and layout
@@ -202,6 +208,19 @@ ROMs, which become logic, pass. Writable arrays are held to 4096 bits by
 as well. ``make synth`` runs the steps ``synth`` and ``floorplan`` for each
 build in ``build/synth/<build>`` and then ``scripts/synth_report.tcl``.
 
+``-noabc`` removes only the generic ABC pass of the Yosys ``synth`` script.
+The flow still maps every combinational gate to ASAP7 cells with its own
+``abc`` call and speed script (``abc_speed.script``), which maps the logic in
+five rounds for delay and then buffers and sizes the gates against the
+driving cell and load of the flow. The flow takes the clock period for that
+call from the first ``set clk_period`` line of the constraints and passes it
+as ``-D 2604``. Yosys puts this value only into a ``{D}`` placeholder of the
+script, and the speed script of the flow has none, so the mapping does not
+depend on the period. The synth step of ``glj_acq_peaks``, run by hand with
+the flow's variables of ``make pnr-acq_peaks``, wrote ``2604`` to its clock
+period file and gave the same netlist, 3,347 cells, as the same step with an
+empty clock period file.
+
 The constraints in ``syn/constraints.sdc`` are given in the following table.
 Every input but the clock and every output has its own minimum and maximum
 delay.
@@ -211,24 +230,52 @@ delay.
 
    * - Constraint
      - Value
+     - Source
    * - Clock ``i_clk``
      - 2604 ps (384 MHz)
-   * - Input delay, max / min
-     - 30 % / 5 % of the period
-   * - Output delay, max / min
-     - 30 % / 5 % of the period
+     - Requirements
+   * - Input delay, max
+     - 781.2 ps (30 % of the period)
+     - Budget of the logic before the port
+   * - Input delay, min
+     - 32 ps
+     - Fastest clock-to-Q of the WC and BC flops (``DFFHQNx1_ASAP7_75t_R``,
+       CLK to QN falling at BC, 32.2 ps at the smallest transition and load)
+   * - Output delay, max
+     - 781.2 ps (30 % of the period)
+     - Budget of the logic after the port
+   * - Output delay, min
+     - −50 ps
+     - Hold of every register-file and RAM macro input (50 ps)
    * - Reference of the port delays
      - Clock at the clock pin of the first edge-triggered register
+     -
 
 The port delays are taken from the clock as it arrives at a register's clock
 pin (``-reference_pin``), because the registers on the other side of every
 port hang on the same balanced clock tree. Before the clock tree that latency
 is zero, so synthesis and floorplan see the budgets of the ideal clock.
 
+The minimum delays are those of a port wired straight between registers. An
+input can change no earlier than the fastest flop can launch it, and an
+output must hold for the largest hold requirement of a pin that can receive
+it. The register files and the RAM ask for 50 ps at every input, and the
+flop D pins ask for at most 22.7 ps at BC and 41.5 ps at WC while the clock
+transition stays below 80 ps. A flop that drives an output straight
+therefore needs hold buffers at BC, where its clock-to-Q is 32 ps to 48 ps.
+The maximum delays leave 70 % of the period on each side of a port, so a path
+through two units is timed as a whole only in the synthesis of ``glj_top``.
+
 The report ``build/synth/<build>/report.txt`` lists, for each unit (the first
 level of instance names), its cell count, macro count, area and the worst
-setup slack of paths ending in and starting from the unit. Paths from
-``i_rst_n`` are left out because the reset is not buffered before placement.
+setup slack of paths ending in and starting from the unit. It ends with the
+worst setup and hold slack at WC and at BC. Paths from ``i_rst_n`` are left
+out because the reset is not buffered before placement. ``make synth-<build>``
+fails when the clock period file of the synth step holds no number, when the
+report cannot be written, and when any of the four slacks is negative. The
+report is printed in each case. No hold repair runs before the clock tree,
+so hold at this stage is that of the ideal clock with the port delays of the
+table above.
 
 5.1 Netlist simulation
 ----------------------
@@ -452,11 +499,17 @@ tables (section 7.2). The default build maps to 99 ``fakeregfile_32x46``,
 5 ``fakeregfile_128x64`` and one ``fakeram7_2048x39``, and the build with
 ``ACQ_EN = 0`` and ``FLL_EN = 0`` to 84 and 3 register files. The figures
 are those of the report of ``make synth-default`` and
-``make synth-acq0_fll0`` after floorplan, with wire-load models and no
-placement. The timing repair of the floorplan found no setup violation in
-either build. Hold is reported at the BC corner with an ideal clock, before
-the clock tree and any hold repair, and is −2 ps in both builds. The layout
-runs repair hold after the clock tree (section 6.2).
+``make synth-acq0_fll0`` after floorplan, before placement. The ASAP7
+libraries have no wire-load models, and neither the floorplan nor the report
+estimates wires, so every net is timed with the capacitance of its pins
+alone and the figures carry no wire delay. The report leaves out every path
+from ``i_rst_n``. The timing repair of the floorplan found no setup
+violation in either build. Hold was reported at the BC corner with an ideal
+clock, before the clock tree and any hold repair, and was −2 ps in both
+builds. These runs were made with the minimum port delays of 130 ps and
+before the slack check of section 5, which fails on that hold. Neither build
+has been synthesized since. The layout runs repair hold after the clock tree
+(section 6.2).
 
 In both builds the worst path runs from the channel register of an APB
 access in ``glj_ctrl`` to the write mask of its configuration table
@@ -480,11 +533,36 @@ route in the OpenROAD flow, with the settings of section 5, because the whole
 runs at its shipped parameters in ``build/pnr/<unit>``, with
 ``PNR_CORES`` threads (``JOBS`` by default). After the route,
 ``scripts/pnr_metrics.tcl`` writes the unit's figures and
-``scripts/pnr_report.py`` prints one row per unit: area, utilisation, macros,
-worst and total negative setup slack at WC, worst hold slack at BC, DRC
-violations after detailed route and total power at WC. The report fails on a
-missing file, a missing section or a line that it cannot parse.
-``make pnr-report`` prints the table again from the reports on disk. A unit
+``scripts/pnr_report.py`` prints one row per unit. The columns are listed in
+the following table.
+
+.. list-table:: Columns of the layout table
+   :header-rows: 1
+
+   * - Column
+     - Content
+   * - ``Area um2``, ``Core um2``, ``Util %``, ``Macros``
+     - Cell and macro area, core area, utilisation and macro count
+   * - ``WNS WC ps``, ``TNS WC ps``, ``WNS BC ps``
+     - Worst setup slack at WC, total negative setup slack at WC, worst setup
+       slack at BC
+   * - ``WHS WC ps``, ``WHS BC ps``
+     - Worst hold slack at WC and at BC
+   * - ``DRC``
+     - Violations after the last detailed route, from its log, checked
+       against the count of its DRC report
+   * - ``Unrouted``
+     - Signal nets with two or more pins and no wire
+   * - ``Power mW``
+     - Total power at WC
+
+The slacks are taken on parasitics extracted from the routing. The report
+fails on a missing file, a missing section or a line that it cannot parse,
+and on a unit with negative setup or hold slack at either corner, a DRC
+violation or an unrouted net, after printing its row. ``make pnr-<unit>``
+also fails when ABC got no clock period, and ``make pnr`` fails when any unit
+fails. ``make pnr-report`` prints the table again from the reports on disk and
+fails in the same way. A unit
 that is too large for one run is laid out as its largest submodules or as a
 slice of a repeated array. Hold is repaired a last time after detailed
 route (section 6.2). The layout units are listed below.
@@ -556,19 +634,20 @@ floorplan of ``make synth``.
 6.1 Port budgets
 ----------------
 
-The earlier layouts took the port delays from the ideal clock. After the
-clock tree the registers of a unit then see their clock some 200 ps to
-250 ps late at WC, while an input still arrives 130 ps (5 %) after the ideal
-edge, so every input path failed hold by about the insertion delay and the
-clock tree step padded it with hold buffers. In ``freq_finalise`` the input
-``i_snapshot`` is written straight into the register files of the snapshot
-FIFO. There the clock tree step found 1,462 hold endpoints, stopped at the
-resizer's buffer limit after 4,936 buffers and left −165 ps. With the
-delays taken at a register's clock pin, the same step, run by hand on the
-same placement,
-found 7 endpoints (worst −8.1 ps, read and write addresses of the FIFO) and
-cleared them with 7 buffers. The units in the README table that were laid out
-before this change are marked there.
+A unit laid out alone sees its neighbours only through the port delays of
+section 5. They are taken at a register's clock pin, so they move with the
+clock insertion delay of the unit, some 200 ps to 250 ps at WC. Against the
+ideal clock every input would miss hold by about that delay, and the clock
+tree step of ``freq_finalise`` stopped at the resizer's buffer limit after
+4,936 hold buffers with −165 ps left.
+
+Hold at the ports is checked with inputs that change 32 ps after the clock
+and outputs that must hold for 50 ps after it, the figures of a port wired
+straight between registers (section 5). The skew between the clock trees of two units is not modelled,
+because ``glj_top`` is not timed after a clock tree. The layouts made before
+these minimum delays took 130 ps (5 % of the period) on both sides of every
+port, which credited each input with about 95 ps that its neighbour does not
+give. Section 6.4 says which layouts ran with which delays.
 
 6.2 Hold after detailed route
 -----------------------------
@@ -642,8 +721,9 @@ corners. On the clock tree result of ``acq_energy``, a repair run by hand
 with a margin of 20 ps finds
 254 endpoints and inserts 221 buffers. Of these endpoints, 137 are
 register-file inputs (all 128 write data bits of both register files) and
-116 are flops fed from input ports, whose hold at WC is the 5 % minimum
-input delay against a clock insertion delay of about 210 ps.
+116 are flops fed from input ports, whose hold at WC was then the 5 %
+minimum input delay of the ideal clock against a clock insertion delay of
+about 210 ps.
 
 The repair was tried on ``acq_energy`` by running the detailed-route and
 fill steps with the script by hand on a copy
@@ -806,6 +886,41 @@ on the machine.
 
 The cell counts are those after the layout.
 
+The runs with the constraints of section 5 ran with 3 threads, two layouts
+at a time, beside simulation jobs on the machine. Their step times are given
+in the following table, from the elapsed-time summary of the flow.
+
+.. list-table:: Step times of the runs with the constraints of section 5, min
+   :header-rows: 1
+
+   * - Step
+     - head (9,693 cells)
+     - acq_peaks (3,410 cells)
+   * - Synthesis
+     - 0.4
+     - 0.3
+   * - Floorplan and macro placement
+     - 2.2
+     - 0.4
+   * - Placement
+     - 2.8
+     - 0.9
+   * - Clock tree
+     - 0.5
+     - 0.3
+   * - Global route
+     - 4.9
+     - 0.8
+   * - Detailed route, repair after detailed route included
+     - 54.8
+     - 5.6
+   * - Total, fill included
+     - 65.7
+     - 8.3
+
+Detailed route of ``head`` ran 18 iterations before it reached no violation,
+and its repair after detailed route took one pass.
+
 6.4 Results
 -----------
 
@@ -813,9 +928,11 @@ The figures of every unit laid out are printed by ``make pnr-report`` and
 kept in the layout table of the README, which also says whether a unit ran
 with the port delays of section 6.1 and the repair after detailed route of
 section 6.2. A unit laid out before one or both of these changes has not been
-run again. The figures are taken with the constraints of section 5,
-parasitics extracted from the routing and power at the WC corner with the
-default switching activity of the tool. Every unit laid out meets setup with
+run again. The figures are taken with parasitics extracted from the routing
+and power at the WC corner with the default switching activity of the tool.
+Every layout in the README table ran with the minimum port delays of 130 ps
+(section 6.1). The layouts with the constraints of section 5 are listed at
+the end of this section. Every unit laid out meets setup with
 margin and ends without DRC violations.
 
 Fourteen of the twenty layout units have been laid out. ``ctrl_rec``,
@@ -875,6 +992,48 @@ following table.
      - ``make pnr-acq_energy`` with the repair after detailed route and the
        port delays of section 6.1 (82 hold buffers in its one pass)
      - −8.92 after the route, +0.09 after one repair pass
+
+The layouts run with the constraints of section 5 are listed in the
+following table. Both meet the sign-off criteria of section 6 and pass
+``make pnr-<unit>``.
+
+.. list-table:: Layouts with the constraints of section 5
+   :header-rows: 1
+
+   * - Figure
+     - ``make pnr-head``
+     - ``make pnr-acq_peaks``
+   * - Cells after synthesis / layout
+     - 8,726 / 9,693
+     - 3,347 / 3,410
+   * - Cell and macro area / core, µm²
+     - 1,411 / 3,252
+     - 479 / 1,150
+   * - Worst setup slack at WC / BC, ps
+     - +944.2 / +1,006.0
+     - +1,172.8 / +1,523.0
+   * - Worst hold slack at WC / BC, ps
+     - +9.12 / +1.78
+     - +12.92 / +9.77
+   * - Hold buffers in the clock tree, global route and repair after detailed
+       route
+     - 22, 16, 20
+     - 0, 0, 0
+   * - Worst hold slack at BC after detailed route, before its repair, ps
+     - −6.78
+     - +9.77
+   * - DRC violations, unrouted nets
+     - 0, 0
+     - 0, 0
+   * - Total power at WC, mW
+     - 3.42
+     - 0.42
+
+The worst hold path of ``head`` at BC runs from the input ``i_arm`` to the
+write data of its arm table (``fakeregfile_32x46``), which the load
+sequencer of ``glj_ctrl`` writes from its flops. With the input arriving
+32 ps after the clock at the reference register, the arm table's 50 ps hold
+and its own clock branch, it is met by +1.78 ps after the repair.
 
 7. Common cells
 ===============
