@@ -896,30 +896,40 @@ in the following table, from the elapsed-time summary of the flow.
    * - Step
      - head (9,693 cells)
      - acq_peaks (3,410 cells)
+     - interp_halfband (30,648 cells)
    * - Synthesis
      - 0.4
      - 0.3
+     - 2.0
    * - Floorplan and macro placement
      - 2.2
      - 0.4
+     - 0.6
    * - Placement
      - 2.8
      - 0.9
+     - 4.7
    * - Clock tree
      - 0.5
      - 0.3
+     - 1.1
    * - Global route
      - 4.9
      - 0.8
+     - 11.4
    * - Detailed route, repair after detailed route included
      - 54.8
      - 5.6
+     - 52.5
    * - Total, fill included
      - 65.7
      - 8.3
+     - 72.3
 
 Detailed route of ``head`` ran 18 iterations before it reached no violation,
-and its repair after detailed route took one pass.
+and its repair after detailed route took one pass. ``interp_halfband``
+reached no violation in 4 iterations and needed no repair after detailed
+route.
 
 6.4 Results
 -----------
@@ -935,11 +945,12 @@ Every layout in the README table ran with the minimum port delays of 130 ps
 the end of this section. Every unit laid out meets setup with
 margin and ends without DRC violations.
 
-Fourteen of the twenty layout units have been laid out. ``ctrl_rec``,
-``ctrl_regs``, ``interp_halfband``, ``freq_input``,
-``freq_segment`` and ``freq_finalise`` have no finished layout, because a unit of about 25,000 cells takes about
-one and a half hours on the shared machine (section 6.3) and at most two
-layouts run at once. ``freq_finalise`` first ran with the port delays of the
+Fifteen of the twenty layout units have been laid out. ``interp_halfband``
+has been laid out only with the constraints of section 5 (table at the end
+of this section). ``ctrl_rec``, ``ctrl_regs``, ``freq_input``,
+``freq_segment`` and ``freq_finalise`` have no finished layout, because a
+unit of about 25,000 cells takes one to one and a half hours on the shared
+machine (section 6.3) and at most two layouts run at once. ``freq_finalise`` first ran with the port delays of the
 ideal clock and stopped in the clock tree step (section 6.1), which led to
 the port delays at a register's clock pin. With them its clock tree step
 inserted 7 hold buffers and global route 1, and the run was stopped in its
@@ -994,7 +1005,7 @@ following table.
      - −8.92 after the route, +0.09 after one repair pass
 
 The layouts run with the constraints of section 5 are listed in the
-following table. Both meet the sign-off criteria of section 6 and pass
+following table. All three meet the sign-off criteria of section 6 and pass
 ``make pnr-<unit>``.
 
 .. list-table:: Layouts with the constraints of section 5
@@ -1003,31 +1014,40 @@ following table. Both meet the sign-off criteria of section 6 and pass
    * - Figure
      - ``make pnr-head``
      - ``make pnr-acq_peaks``
+     - ``make pnr-interp_halfband``
    * - Cells after synthesis / layout
      - 8,726 / 9,693
      - 3,347 / 3,410
+     - 31,491 / 30,648
    * - Cell and macro area / core, µm²
      - 1,411 / 3,252
      - 479 / 1,150
+     - 4,277 / 10,604
    * - Worst setup slack at WC / BC, ps
      - +944.2 / +1,006.0
      - +1,172.8 / +1,523.0
+     - +906.1 / +1,388.4
    * - Worst hold slack at WC / BC, ps
      - +9.12 / +1.78
      - +12.92 / +9.77
+     - +26.72 / +1.25
    * - Hold buffers in the clock tree, global route and repair after detailed
        route
      - 22, 16, 20
      - 0, 0, 0
+     - 87, 0, 0
    * - Worst hold slack at BC after detailed route, before its repair, ps
      - −6.78
      - +9.77
+     - +1.25
    * - DRC violations, unrouted nets
+     - 0, 0
      - 0, 0
      - 0, 0
    * - Total power at WC, mW
      - 3.42
      - 0.42
+     - 22.10
 
 The worst hold path of ``head`` at BC runs from the input ``i_arm`` to the
 write data of its arm table (``fakeregfile_32x46``), which the load
