@@ -71,8 +71,14 @@ module glj_fin_record
   logic                  load_taken_r;
   logic                  load_taken;
   logic [    STAGES-1:1] valid_r;
+  logic                  lane_idle;
 
   assign beat_end = (beat_r == FIN_BEAT_W'(FIN_BEAT - 1));
+
+  // The beat count waits at zero while the lane is empty, so a lone
+  // interval starts its first beat on arrival and its latency does not
+  // depend on the clock it arrives on
+  assign lane_idle = (beat_r == '0) && !i_entry_valid && (valid_r == '0);
 
   // The queue only pops on a beat end, so an entry that is at the head on
   // the first clock of a beat stays there for the whole beat
@@ -84,7 +90,9 @@ module glj_fin_record
       load_taken_r <= 1'b0;
       valid_r      <= '0;
     end else begin
-      beat_r       <= beat_r + 1'b1;
+      if (!lane_idle) begin
+        beat_r <= beat_r + 1'b1;
+      end
       load_taken_r <= load_taken;
       if (beat_end) begin
         valid_r <= {valid_r[STAGES-2:1], load_taken};
