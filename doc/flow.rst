@@ -495,34 +495,34 @@ reset, both netlists of ``glj_top`` pass.
 ---------------------
 
 Both builds were synthesized with their per-channel state in register-file
-tables (section 7.2). The default build maps to 99 ``fakeregfile_32x46``,
+tables (section 7.2). The default build maps to 101 ``fakeregfile_32x46``,
 5 ``fakeregfile_128x64`` and one ``fakeram7_2048x39``, and the build with
-``ACQ_EN = 0`` and ``FLL_EN = 0`` to 84 and 3 register files. The figures
+``ACQ_EN = 0`` and ``FLL_EN = 0`` to 86 and 3 register files. The figures
 are those of the report of ``make synth-default`` and
-``make synth-acq0_fll0`` after floorplan, before placement. The ASAP7
-libraries have no wire-load models, and neither the floorplan nor the report
-estimates wires, so every net is timed with the capacitance of its pins
-alone and the figures carry no wire delay. The report leaves out every path
-from ``i_rst_n``. The timing repair of the floorplan found no setup
-violation in either build. Hold was reported at the BC corner with an ideal
-clock, before the clock tree and any hold repair, and was −2 ps in both
-builds. These runs were made with the minimum port delays of 130 ps and
-before the slack check of section 5, which fails on that hold. Neither build
-has been synthesized since. The layout runs repair hold after the clock tree
-(section 6.2).
+``make synth-acq0_fll0`` after floorplan, before placement, with the port
+delays of section 6.1. The ASAP7 libraries have no wire-load models, and
+neither the floorplan nor the report estimates wires, so every net is timed
+with the capacitance of its pins alone and the figures carry no wire delay.
+The report leaves out every path from ``i_rst_n``. The runs were made on the
+RTL as it stands except the record lane of ``glj_finalise``, whose beat
+count did not yet wait at zero while the lane is empty (one comparison).
 
-In both builds the worst path runs from the channel register of an APB
-access in ``glj_ctrl`` to the write mask of its configuration table
-(+243 ps in the default build, +338 ps without acquisition and FLL). The
-paths that missed the clock in an earlier run of this design, from the APB
-write strobe and from the start event of ``glj_head`` to the acquisition
-queue, no longer exist. Commands now act from registers on their completing
-clock, and the start event is registered before the queue (glj_head,
-glj_ctrl and glj_top design, sections 2.2 and 2.5). Elsewhere the worst
-paths run into ``glj_freq`` from the configuration write of ``glj_ctrl`` to
-a table's write enable, into ``glj_agc`` to the write mask of the loop
-table, and into ``glj_interp`` and ``glj_nco`` from the input register of a
-multiplier to its product register.
+Setup is met at both corners: +310 ps at WC and +968 ps at BC in the default
+build, +398 ps and +964 ps without acquisition and FLL. Hold, reported with
+an ideal clock before the clock tree and any hold repair, is −18 ps at both
+corners in both builds, so the slack check of section 5 fails both runs.
+The failing paths run from ``paddr`` straight into the read address of the
+configuration table of ``glj_ctrl_regs``, where the minimum input delay of
+32 ps meets the 50 ps hold of the register file. The layout runs repair hold
+after the clock tree (section 6.2).
+
+In both builds the worst setup path runs from the channel register of an
+APB access in ``glj_ctrl`` to the write mask of its configuration table.
+Elsewhere the worst paths run into ``glj_freq`` from the configuration write
+of ``glj_ctrl`` to a table's write enable (default build) and into the
+residual products of the segment path, into ``glj_agc`` to the write mask of
+the loop table, and into ``glj_interp`` and ``glj_nco`` from the input
+register of a multiplier to its product register.
 
 6. Layout
 =========
@@ -1005,7 +1005,7 @@ following table.
      - −8.92 after the route, +0.09 after one repair pass
 
 The layouts run with the constraints of section 5 are listed in the
-following table. All three meet the sign-off criteria of section 6 and pass
+following table. All four meet the sign-off criteria of section 6 and pass
 ``make pnr-<unit>``.
 
 .. list-table:: Layouts with the constraints of section 5
@@ -1015,32 +1015,40 @@ following table. All three meet the sign-off criteria of section 6 and pass
      - ``make pnr-head``
      - ``make pnr-acq_peaks``
      - ``make pnr-interp_halfband``
+     - ``make pnr-track``
    * - Cells after synthesis / layout
      - 8,726 / 9,693
      - 3,347 / 3,410
      - 31,491 / 30,648
+     - 9,887 / 11,364
    * - Cell and macro area / core, µm²
      - 1,411 / 3,252
      - 479 / 1,150
      - 4,277 / 10,604
+     - 2,937 / 6,925
    * - Worst setup slack at WC / BC, ps
      - +944.2 / +1,006.0
      - +1,172.8 / +1,523.0
      - +906.1 / +1,388.4
+     - +872 / +1,358
    * - Worst hold slack at WC / BC, ps
      - +9.12 / +1.78
      - +12.92 / +9.77
      - +26.72 / +1.25
+     - +13.26 / +2.06
    * - Hold buffers in the clock tree, global route and repair after detailed
        route
      - 22, 16, 20
      - 0, 0, 0
      - 87, 0, 0
+     - 455, 171, 28
    * - Worst hold slack at BC after detailed route, before its repair, ps
      - −6.78
      - +9.77
      - +1.25
+     - −3.49
    * - DRC violations, unrouted nets
+     - 0, 0
      - 0, 0
      - 0, 0
      - 0, 0
@@ -1048,6 +1056,7 @@ following table. All three meet the sign-off criteria of section 6 and pass
      - 3.42
      - 0.42
      - 22.10
+     - 28.50
 
 The worst hold path of ``head`` at BC runs from the input ``i_arm`` to the
 write data of its arm table (``fakeregfile_32x46``), which the load

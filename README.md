@@ -13,10 +13,13 @@ code phase of the pilot, its carrier frequency by phase-slope regression over
 up to 150 segments of 256 chips, and its level, and it closes an AGC loop in
 1/64 dB steps through the channelizer that feeds it. All 32 channels share one
 input stream at up to one sample per clock at 384 MHz. The block is written in
-SystemVerilog for the ASAP7 flow, and both shipped builds meet the 384 MHz
-clock at the slow corner after synthesis and floorplan (`make synth`). No
-release version is named yet, because six layout units have no finished
-layout (Known issues).
+SystemVerilog for the ASAP7 flow. After synthesis and floorplan
+(`make synth`) both shipped builds meet the 384 MHz clock at the slow corner.
+These figures carry no wire delay, because the ASAP7 libraries have no
+wire-load models and the timing after floorplan uses pin capacitance alone,
+and they leave out every path from `i_rst_n`. No release version is named
+yet, because most layout units have not been laid out with the current RTL
+and port delays, and hold after floorplan is not met (Known issues).
 
 ## Block diagram
 
@@ -72,8 +75,9 @@ unit in the build flow, section 7.2.
 - 32-bit NCO per channel with a quarter-wave sine table and first-order
   correction.
 - 16-iteration pipelined vectoring CORDIC, unwrap against a second-order
-  phase prediction, 48-bit regression sums, separate interval finalisation,
-  second-order FLL.
+  phase prediction, 48-bit regression sums, exact timing-residual sums, an
+  interval finalisation that takes one interval every 8 clocks, second-order
+  FLL.
 - Blind acquisition (default build): capture of 8,192 derotated samples at
   4 bits, 256 half-chip correlators against a replica lane of the code,
   256-chip coherent and 16-fold noncoherent cell and straddle energies,
@@ -100,8 +104,8 @@ value, and the BUILD register tells them apart.
 
 | Build | Parameters | BUILD | RAM macros | Content |
 |---|---|---|---|---|
-| Default | `ACQ_EN=1 FLL_EN=1` | 0x00000320 | 99 `fakeregfile_32x46`, 5 `fakeregfile_128x64`, 1 `fakeram7_2048x39` | Every unit, FLL closed into the NCO |
-| Tracking only | `ACQ_EN=0 FLL_EN=0` | 0x00000020 | 84 `fakeregfile_32x46`, 3 `fakeregfile_128x64` | No acquisition, NCO at its programmed frequency, regression reported |
+| Default | `ACQ_EN=1 FLL_EN=1` | 0x00000320 | 101 `fakeregfile_32x46`, 5 `fakeregfile_128x64`, 1 `fakeram7_2048x39` | Every unit, FLL closed into the NCO |
+| Tracking only | `ACQ_EN=0 FLL_EN=0` | 0x00000020 | 86 `fakeregfile_32x46`, 3 `fakeregfile_128x64` | No acquisition, NCO at its programmed frequency, regression reported |
 
 `NUM_CHANNELS` (default 32) is lowered only for formal proofs and unit tests.
 
@@ -189,12 +193,12 @@ counters. The other accuracy and the coverage figures predate that reset.
 | Track FLL table write, last of 32 intervals ending on consecutive clocks | ≤ 256 clocks | 122 clocks | `make test-freq_noise` |
 | Interval result at glj_ctrl, last of 32 intervals ending on consecutive clocks | ≤ 448 clocks | 331 clocks, results 8 clocks apart | `make test-freq_noise` |
 | Coverage of the RTL, lines and branches | ≥ 90 % | 99.2 % of lines, 98.0 % of branches, every cover point of the test plan hit | `make coverage` |
-| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +243 ps worst setup slack, no negative slack | `make synth-default` |
-| Hold at the fast corner, default build, after floorplan, ideal clock | | −2 ps before any hold repair | `make synth-default` |
-| Cells, default build | | 602,112 cells, 73,141 flops, 105 macros | `make synth-default` |
-| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +338 ps worst setup slack, no negative slack | `make synth-acq0_fll0` |
-| Hold at the fast corner, ACQ_EN=0 FLL_EN=0, after floorplan, ideal clock | | −2 ps before any hold repair | `make synth-acq0_fll0` |
-| Cells, ACQ_EN=0 FLL_EN=0 | | 387,908 cells, 51,251 flops, 87 macros | `make synth-acq0_fll0` |
+| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +310 ps worst setup slack at WC, +968 ps at BC | `make synth-default` |
+| Hold after floorplan, default build, ideal clock, no hold repair | No negative slack | −18 ps at WC and BC (miss, Known issues) | `make synth-default` |
+| Cells, default build | | 624,593 cells, 76,034 flops, 107 macros | `make synth-default` |
+| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +398 ps worst setup slack at WC, +964 ps at BC | `make synth-acq0_fll0` |
+| Hold after floorplan, ACQ_EN=0 FLL_EN=0, ideal clock, no hold repair | No negative slack | −18 ps at WC and BC (miss, Known issues) | `make synth-acq0_fll0` |
+| Cells, ACQ_EN=0 FLL_EN=0 | | 409,197 cells, 53,694 flops, 89 macros | `make synth-acq0_fll0` |
 | Top-level test `full_load` on the synthesized netlist in Verilator, ACQ_EN=0 FLL_EN=0 | Passes against the model | Passes, 267,879 clocks, 64 track records, 64 event records and 419 gain words against the model (run 3 min 52 s after a build of about 17 min) | `make gls-acq0_fll0` |
 | Top-level test `full_load` on the synthesized netlist in Verilator, default build | Passes against the model | Passes, 317,561 clocks, one acquisition, 76 track records, 66 event records and 481 gain words against the model (run 16 min 47 s after a build of about 27 min) | `make gls-default` |
 | Synthesized netlist from unknown state through reset in Icarus, default build | Every control output known | Passes (compile 99 s at 6.3 GB, run 164 s at 2.3 GB) | `make xstart-netlist-default` |
@@ -209,37 +213,46 @@ left out). Conditions and worst paths are in the build flow, section 5.3.
 
 | Unit | Default: cells, flops, macros | Default: slack to / from | ACQ_EN=0 FLL_EN=0: cells, flops, macros | ACQ_EN=0 FLL_EN=0: slack to / from |
 |---|---|---|---|---|
-| glj_acq | 194,265, 19,615, 3 | 1,386 / 1,346 | – | – |
-| glj_agc | 26,711, 2,693, 6 | 1,180 / 1,180 | 26,568, 2,687, 6 | 1,199 / 1,199 |
-| glj_ctrl | 62,543, 9,029, 25 | 243 / 243 | 53,626, 7,743, 16 | 338 / 338 |
-| glj_freq | 104,517, 18,068, 37 | 957 / 1,268 | 95,701, 17,183, 33 | 957 / 1,268 |
-| glj_head | 8,873, 1,487, 1 | 1,554 / 1,432 | 8,873, 1,487, 1 | 1,554 / 1,428 |
-| glj_interp | 126,039, 13,508, 19 | 1,215 / 1,215 | 124,557, 13,421, 17 | 1,215 / 1,215 |
+| glj_acq | 196,892, 19,620, 3 | 1,386 / 1,317 | – | – |
+| glj_agc | 27,595, 2,693, 6 | 1,178 / 1,178 | 27,616, 2,687, 6 | 1,120 / 1,120 |
+| glj_ctrl | 62,468, 9,048, 25 | 310 / 310 | 53,861, 7,760, 16 | 398 / 398 |
+| glj_freq | 124,610, 20,929, 39 | 929 / 1,010 | 115,313, 19,601, 35 | 1,010 / 1,010 |
+| glj_head | 8,873, 1,487, 1 | 1,554 / 1,487 | 8,873, 1,487, 1 | 1,554 / 1,527 |
+| glj_interp | 125,137, 13,516, 19 | 1,215 / 1,215 | 124,490, 13,429, 17 | 1,215 / 1,215 |
 | glj_jump | 27,888, 2,961, 0 | 1,918 / 1,976 | 27,919, 2,961, 0 | 1,975 / 1,975 |
-| glj_nco | 40,557, 3,608, 2 | 1,287 / 1,287 | 40,336, 3,598, 2 | 1,287 / 1,287 |
-| glj_track | 10,391, 2,170, 12 | 1,616 / 1,616 | 10,320, 2,170, 12 | 1,616 / 1,616 |
+| glj_nco | 40,363, 3,608, 2 | 1,287 / 1,287 | 40,611, 3,598, 2 | 1,287 / 1,287 |
+| glj_track | 10,438, 2,170, 12 | 1,616 / 1,616 | 10,505, 2,170, 12 | 1,616 / 1,616 |
 
 ### Layout
 
 `make pnr` lays out each unit of the default build alone through detailed
-route, and `make pnr-report` prints the table below. glj_acq, glj_interp,
-glj_freq and glj_ctrl exceed 60,000 cells and are laid out as submodules, the
-correlator bank as a slice of 32 of 256 cells. The logic of these four
-units outside the submodules (about 34,000 cells in all) is not laid out
-alone (build flow, section 6). The last two columns give the
-port delays and hold repair of the build flow, sections 6.1 and 6.2, and
-units laid out before them have not been rerun (build flow, section 6.4).
+route, and `make pnr-report` prints its table and fails on negative setup or
+hold slack at either corner, on a DRC violation and on an unrouted net.
+glj_acq, glj_interp, glj_freq and glj_ctrl exceed 60,000 cells and are laid
+out as submodules, the correlator bank as a slice of 32 of 256 cells. The
+logic of these four units outside the submodules is not laid out alone (build
+flow, section 6). The units below are laid out with the current RTL and port
+delays (build flow, section 6.1) and pass every check of the gate.
+
+| Layout unit | Area µm² | Core µm² | Utilisation | Macros | Setup slack at WC / BC, ps | Hold slack at WC / BC, ps | DRC | Unrouted nets | Power, mW | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| head (glj_head) | 1,411 | 3,252 | 43.4 % | 1 | +944 / +1,006 | +9.12 / +1.78 | 0 | 0 | 3.42 | `make pnr-head` |
+| interp_halfband (glj_interp_halfband) | 4,277 | 10,604 | 40.3 % | 0 | +906 / +1,388 | +26.72 / +1.25 | 0 | 0 | 22.10 | `make pnr-interp_halfband` |
+| acq_peaks (glj_acq_peaks) | 479 | 1,150 | 41.7 % | 0 | +1,173 / +1,523 | +12.92 / +9.77 | 0 | 0 | 0.42 | `make pnr-acq_peaks` |
+| track (glj_track with glj_pngen) | 2,937 | 6,925 | 42.4 % | 12 | +872 / +1,358 | +13.26 / +2.06 | 0 | 0 | 28.50 | `make pnr-track` |
+
+The units below were laid out with the earlier minimum port delays of 130 ps
+and before the changes of the RTL listed in the Known issues. Their figures
+are not sign-off figures, their reports lack setup at BC and hold at WC, and
+`make pnr-report` fails on them until they are laid out again.
 
 | Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Port delays from | Hold repair after route | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| head (glj_head) | 1,430 | 3,252 | 44.0 % | 1 | +928 / 0 | +27 | 0 | 3.43 | ideal clock | no | `make pnr-head` |
-| track (glj_track with glj_pngen) | 2,935 | 6,925 | 42.4 % | 12 | +870 / 0 | +1.3 | 0 | 28.50 | register clock | yes, one pass | `make pnr-track` |
 | agc (glj_agc) | 4,329 | 10,268 | 42.2 % | 6 | +765 / 0 | +8 | 0 | 34.60 | ideal clock | no | `make pnr-agc` |
 | jump (glj_jump) | 3,729 | 9,053 | 41.2 % | 0 | +1,161 / 0 | +46 | 0 | 3.58 | ideal clock | no | `make pnr-jump` |
 | nco (glj_nco) | 5,760 | 14,197 | 40.6 % | 2 | +1,161 / 0 | +1.6 | 0 | 9.83 | register clock | yes, one pass | `make pnr-nco` |
 | ctrl_load (glj_ctrl_load) | 1,381 | 3,200 | 43.2 % | 6 | +579 / 0 | +36 | 0 | 14.40 | register clock | yes, none needed | `make pnr-ctrl_load` |
 | ctrl_acq (glj_ctrl_acq) | 1,501 | 3,570 | 42.1 % | 5 | +223 / 0 | +20 | 0 | 12.30 | register clock | yes, none needed | `make pnr-ctrl_acq` |
-| acq_peaks (glj_acq_peaks) | 491 | 1,150 | 42.7 % | 0 | +1,331 / 0 | +32 | 0 | 0.42 | ideal clock | no | `make pnr-acq_peaks` |
 | acq_decide (glj_acq_decide) | 1,691 | 4,081 | 41.4 % | 0 | +727 / 0 | +30 | 0 | 3.94 | ideal clock | no | `make pnr-acq_decide` |
 | acq_energy (glj_acq_energy) | 2,024 | 4,981 | 40.6 % | 2 | +1,098 / 0 | +0.1 | 0 | 12.80 | register clock | yes, one pass | `make pnr-acq_energy` |
 | interp_dll (glj_dll) | 1,063 | 2,615 | 40.7 % | 2 | +941 / 0 | +2 | 0 | 6.67 | register clock | yes, one pass | `make pnr-interp_dll` |
@@ -277,18 +290,35 @@ the suite and are listed in `dv/known_failures.txt`.
 - A STOP on the clock after a START_ACQ's started event drops the started
   record, as the interface specification, section 5.4 allows (glj_head,
   glj_ctrl and glj_top design, section 2.5).
-- Hold at the fast corner after floorplan is −2 ps in both builds
-  (`make synth`), with an ideal clock and before any hold repair (build flow,
-  section 5.3).
-- `make pnr` has laid out fourteen of the twenty layout units. ctrl_rec
-  (29,109 cells), ctrl_regs (10,927), interp_halfband
-  (31,744), freq_input (44,478), freq_segment (26,047) and freq_finalise
-  (24,510) have no finished layout, because a run takes one to two and a
-  half hours on the shared machine (140 minutes for nco) and at most two
-  run at once. Eight units of the table were laid out with the port delays
-  of the ideal clock, seven of them without the repair after route and jump
-  before the reset of its counters, and have not been run again (build flow,
-  sections 6.3 and 6.4).
+- `make synth` fails its sign-off check in both builds on hold after
+  floorplan, −18 ps at both corners with an ideal clock and before any hold
+  repair. The worst paths run from the APB address port straight into the
+  read address of the register block's configuration table, where the 32 ps
+  minimum input delay meets the 50 ps hold of the register file. Setup is
+  met (build flow, section 5.3).
+- The glj_top netlist is not timed after a clock tree. Each unit is timed
+  alone against port budgets, so the clock skew between units is not
+  modelled (build flow, section 6.1).
+- The 2,604 ps target reaches ABC, but the flow's ABC script has no place
+  for it, so the mapping is the same with and without it (build flow,
+  section 5).
+- Only head, interp_halfband, acq_peaks and track are laid out with the
+  current port delays and pass the gate of `make pnr`. Every other layout unit must
+  be laid out again, because the port delays changed and because the RTL of
+  agc, ctrl_regs, ctrl_load, freq_input, freq_segment and freq_finalise and
+  of the logic of glj_acq, glj_interp and glj_freq outside the layout units
+  changed. ctrl_rec, ctrl_regs, freq_input, freq_segment and freq_finalise
+  have never been laid out. A run takes one to two and a half hours on the
+  shared machine and at most two run at once (build flow, sections 6.3 and
+  6.4).
+- `make gls` and `make xstart-netlist` of the default build and
+  `make uc3_long` have not been run on the current RTL. The synthesis,
+  accuracy and coverage figures above name the runs they come from.
+- The limit of the timing-residual quotient (±4 − 2^-22), the limit of the
+  track FLL error and the saturation of the FLL's correction and drift terms
+  set no flag in the records, although the requirements ask for a flag on
+  every saturating accumulator (interface specification, sections 7.4, 7.5
+  and 10).
 - Mutant m01 of `make mutants` is waived, because slang refuses the
   zero-length arrays of the mutated half-band, so eqy cannot read it
   (verification, section 7).
