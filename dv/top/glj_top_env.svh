@@ -80,6 +80,10 @@ class glj_top_env;
   bit log_records;
   glj_logged_record rec_log[MAX_CHANNELS][$];
 
+  // First word of a record on the stream, and the last clock with TREADY low or reset
+  bit rec_on_stream;
+  longint unsigned rec_ready_low;
+
   // Gain word on the stream
   bit gain_on_stream;
   glj_gain_shown_t gain_shown;
@@ -147,6 +151,8 @@ class glj_top_env;
     gain_acceptor = new(bench.gain_if, channelizer, gain_ready);
     rec_acceptor = new(bench.rec_if, rec_ready);
     cycles = 0;
+    rec_on_stream = 0;
+    rec_ready_low = 0;
     apb_errors = 0;
     apb_timeouts = 0;
     first_apb_error = "";
@@ -255,6 +261,8 @@ class glj_top_env;
       observe_records();
     end
     if (!rst_seen) begin
+      rec_on_stream = 0;
+      rec_ready_low = cycles;
       channelizer.block_reset();
       driver.on_reset();
       rec_acceptor.on_reset();
@@ -287,6 +295,7 @@ class glj_top_env;
     if (block_index(ch) != model.chan[ch].next_index) begin
       $fatal(1, "env: ch %0d index %0d, model %0d", ch, block_index(ch), model.chan[ch].next_index);
     end
+    sb.sample_seen(ch, model.chan[ch].next_index - 1, cycles);
     accept_cycles[ch].push_back(cycles);
     if (accept_cycles[ch].size() > ACCEPT_HISTORY) void'(accept_cycles[ch].pop_front());
     accepted++;
@@ -334,10 +343,17 @@ class glj_top_env;
   function void observe_records();
     glj_record rec;
     int ch;
+    if (rec_acceptor.vif.monitor_cb.tvalid && rec_acceptor.current == null && !rec_on_stream) begin
+      rec_on_stream = 1;
+      sb.presented(cycles, rec_ready_low, rec_acceptor.vif.monitor_cb.tdata);
+    end
+    if (!rec_acceptor.vif.monitor_cb.tready) rec_ready_low = cycles;
+
     rec_acceptor.observe();
     while (rec_acceptor.records.size() > 0) begin
+      rec_on_stream = 0;
       rec = rec_acceptor.records.pop_front();
-      ch  = int'(rec.words[0][123:119]);
+      ch = int'(rec.words[0][123:119]);
       if (log_records) begin
         glj_logged_record logged;
         logged = new();
@@ -368,6 +384,7 @@ class glj_top_env;
   function void apb_complete(glj_apb_req req);
     bit exp_error;
     apb_expect_t exp;
+    int unsigned command;
     req.error = vif.response_cb.pslverr;
     req.rdata = vif.response_cb.prdata;
     req.done = 1;
@@ -385,6 +402,11 @@ class glj_top_env;
     end
     if (req.write) begin
       exp_error = model.apb_write(req.addr, req.data, req.strb);
+      command   = req.data & strobe_mask(req.strb);
+      if (!req.error && req.addr >= BANK_BASE
+          && (req.addr - BANK_BASE) % BANK_STRIDE == CH_COMMAND && command == CMD_STOP) begin
+        sb.stop_seen(((req.addr - BANK_BASE) / BANK_STRIDE) % MAX_CHANNELS, req.done_index, cycles);
+      end
       if (req.check && req.error != exp_error) begin
         apb_fail($sformatf(
                  "write 0x%08x to 0x%03x: PSLVERR %0d, expected %0d",
@@ -415,6 +437,13 @@ class glj_top_env;
                  ));
       end
     end
+  endfunction
+
+  static function int unsigned strobe_mask(bit [3:0] strb);
+    int unsigned mask;
+    mask = 0;
+    for (int b = 0; b < 4; b++) if (strb[b]) mask |= 32'hFF << (8 * b);
+    return mask;
   endfunction
 
   // An access held through a reset ends on the first clock after it and
@@ -667,6 +696,7 @@ class glj_top_env;
   endfunction
 
   function void report(string reason);
+    sb.latency_report(name);
     if (reason == "") $display("PASS %s", name);
     else
       $display(

@@ -141,6 +141,14 @@ class glj_top_scoreboard;
   localparam int unsigned HALF_INDEX = 32'h8000_0000;
   localparam int unsigned LATE_AMBIGUITY = 64;
 
+  // Record latency bounds of the interface specification, section 10
+  localparam longint unsigned TRACK_LATENCY = 600;
+  localparam longint unsigned LOCK_LATENCY = 410;
+  localparam longint unsigned COMMAND_LATENCY = 140;
+  localparam int SAMPLE_HISTORY = 16384;
+  localparam int LATENCY_KINDS = 5;
+  localparam int unsigned INDEX_LAG = 8;
+
   glj_model model;
   int unsigned seed;
 
@@ -171,6 +179,18 @@ class glj_top_scoreboard;
 
   // Set while records are tried against several expectations
   bit probing;
+
+  // Record latency: the clock of every recent sample and STOP, and per kind
+  // the records measured, skipped for TREADY low and the worst latency
+  longint unsigned sample_clock[MAX_CHANNELS][SAMPLE_HISTORY];
+  int unsigned sample_number[MAX_CHANNELS][SAMPLE_HISTORY];
+  int unsigned stop_index[MAX_CHANNELS][$];
+  longint unsigned stop_clock[MAX_CHANNELS][$];
+  longint unsigned shown_clock;
+  longint unsigned ready_low_clock;
+  int unsigned latency_checked[LATENCY_KINDS];
+  int unsigned latency_skipped[LATENCY_KINDS];
+  longint unsigned latency_worst[LATENCY_KINDS];
 
   // Gain word state per channel
   int next_block[MAX_CHANNELS];
@@ -214,6 +234,12 @@ class glj_top_scoreboard;
     foreach (track_per_ch[ch]) track_per_ch[ch] = 0;
     foreach (acq_per_ch[ch]) acq_per_ch[ch] = 0;
     acq_matched = 0;
+    foreach (latency_checked[k]) begin
+      latency_checked[k] = 0;
+      latency_skipped[k] = 0;
+      latency_worst[k]   = 0;
+    end
+    foreach (sample_number[ch, k]) sample_number[ch][k] = 32'hFFFF_FFFF;
     flush();
   endfunction
 
@@ -236,6 +262,8 @@ class glj_top_scoreboard;
       replaced_count[ch] = 0;
       word_blocks[ch].delete();
       word_lates[ch].delete();
+      stop_index[ch].delete();
+      stop_clock[ch].delete();
     end
   endfunction
 
@@ -353,6 +381,150 @@ class glj_top_scoreboard;
     if (got.kind == KIND_ACQ) return {diff, compare_acq(exp, got)};
     if (got.kind == KIND_TRACK) return {diff, compare_track(exp, got)};
     return {diff, compare_event(exp, got)};
+  endfunction
+
+  // ==========================================================================
+  // Record latency
+  // ==========================================================================
+
+  static function string latency_name(int slot);
+    case (slot)
+      0: return "track record";
+      1: return "started event";
+      2: return "track event";
+      3: return "lock-lost event";
+      default: return "stopped event";
+    endcase
+  endfunction
+
+  static function longint unsigned latency_bound(int slot);
+    case (slot)
+      0: return TRACK_LATENCY;
+      2, 3: return LOCK_LATENCY;
+      default: return COMMAND_LATENCY;
+    endcase
+  endfunction
+
+  function void sample_seen(int ch, int unsigned index, longint unsigned clock);
+    sample_clock[ch][index%SAMPLE_HISTORY]  = clock;
+    sample_number[ch][index%SAMPLE_HISTORY] = index;
+  endfunction
+
+  // Accepted STOP and the channel's next index after that clock
+  function void stop_seen(int ch, int unsigned index, longint unsigned clock);
+    stop_index[ch].push_back(index);
+    stop_clock[ch].push_back(clock);
+  endfunction
+
+  // A record is timed when its first word is first presented, while the
+  // samples it is tied to are still in the history
+  function void presented(longint unsigned clock, longint unsigned ready_low, logic [127:0] word);
+    glj_top_record got;
+    logic [127:0] first[$];
+    int found;
+    shown_clock = clock;
+    ready_low_clock = ready_low;
+    first.push_back(word);
+    got = new(first);
+    if (got.ch >= model.num_channels || got.reserved_error != "") return;
+    if (got.kind == KIND_EVENT) event_latency(got);
+    if (got.kind != KIND_TRACK) return;
+    found = -1;
+    foreach (model.chan[got.ch].records[k]) begin
+      if (model.chan[got.ch].records[k].kind == KIND_TRACK
+          && model.chan[got.ch].records[k].interval == got.interval
+          && model.chan[got.ch].records[k].gen == got.gen) begin
+        found = k;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("ch %0d: no model record to time %s", got.ch, got.describe()));
+      return;
+    end
+    latency(0, got.ch, model.chan[got.ch].records[found].made_at - 1, 0, got.describe());
+  endfunction
+
+  // Clocks from the completing sample (or the STOP) to the first word. A
+  // record that saw TREADY low or a reset in between is counted as skipped.
+  function void latency(int slot, int ch, int unsigned index, bit from_stop, string what);
+    longint unsigned done;
+    longint unsigned clocks;
+    longint unsigned bound;
+    if (from_stop) begin
+      // The event carries CH_SAMPLE_INDEX, which may lag the accepted samples
+      while (stop_index[ch].size() > 0 && stop_index[ch][0] - index > INDEX_LAG) begin
+        void'(stop_index[ch].pop_front());
+        void'(stop_clock[ch].pop_front());
+      end
+      if (stop_index[ch].size() == 0) begin
+        fail($sformatf("ch %0d: %s with no STOP seen", ch, what));
+        return;
+      end
+      void'(stop_index[ch].pop_front());
+      done = stop_clock[ch].pop_front();
+    end else begin
+      // A sample that has left the history is older than a later sample of
+      // its channel, so a TREADY low after that later one covers it too
+      if (sample_number[ch][index%SAMPLE_HISTORY] != index) begin
+        if (index - sample_number[ch][index%SAMPLE_HISTORY] > HALF_INDEX
+            && ready_low_clock >= sample_clock[ch][index%SAMPLE_HISTORY]) begin
+          latency_skipped[slot]++;
+          return;
+        end
+        fail($sformatf(
+             "ch %0d: %s tied to sample %0d, not among the recent samples", ch, what, index));
+        return;
+      end
+      done = sample_clock[ch][index%SAMPLE_HISTORY];
+    end
+    if (ready_low_clock >= done) begin
+      latency_skipped[slot]++;
+      return;
+    end
+    if (shown_clock < done) begin
+      fail($sformatf(
+           "ch %0d: %s presented at %0d, before its completing clock %0d",
+           ch,
+           what,
+           shown_clock,
+           done
+           ));
+      return;
+    end
+    clocks = shown_clock - done;
+    bound  = latency_bound(slot);
+    latency_checked[slot]++;
+    if (clocks > latency_worst[slot]) latency_worst[slot] = clocks;
+    if (clocks > bound) begin
+      fail($sformatf(
+           "ch %0d: %s presented %0d clocks after its completing clock %0d, bound %0d",
+           ch,
+           what,
+           clocks,
+           done,
+           bound
+           ));
+    end
+  endfunction
+
+  function void event_latency(glj_top_record got);
+    case (got.event_code)
+      EV_STARTED: latency(1, got.ch, got.index, 0, got.describe());
+      EV_TRACK: latency(2, got.ch, got.index, 0, got.describe());
+      EV_LOCK_LOST: latency(3, got.ch, got.index, 0, got.describe());
+      EV_STOPPED: latency(4, got.ch, got.index, 1, got.describe());
+      default: ;
+    endcase
+  endfunction
+
+  function void latency_report(string name);
+    for (int slot = 0; slot < LATENCY_KINDS; slot++) begin
+      $display(
+          "%s: %s latency worst %0d clocks (bound %0d) over %0d records, %0d skipped for TREADY low",
+          name, latency_name(slot), latency_worst[slot], latency_bound(slot),
+          latency_checked[slot], latency_skipped[slot]);
+    end
   endfunction
 
   // A stopped run may lose the records it had not written yet
