@@ -564,6 +564,24 @@ deciding segment for track and lock-lost events, and the channel's next
 sample index (CH_SAMPLE_INDEX) on the clock of the STOP for stopped events.
 Track and lock-lost events also carry the deciding segment number.
 
+With TREADY high the record path never idles while a record waits. A record
+that a queue takes on clock A is granted on clock A + 1, its first word enters
+the record FIFO on clock A + 2 and TVALID shows it from clock A + 3 when
+nothing is ahead of it. The candidate takes the next grant on the clock of a
+record's last word and the FIFO gives a word every clock, so each word ahead
+adds one clock. Only words in the source queues, the candidate and the record
+FIFO can be ahead, because later records queue behind it in the order queue.
+That is at most 61 queued words (47 events, 4 interval records of two words
+and 2 acquisition records of three words besides its own), 3 in the candidate
+and 64 in the FIFO, so the path takes at most 131 clocks. The record bounds of
+the interface specification (section 10) add the clocks before the queue. A
+STOP reaches its queue on its own APB clock and a start event 2 clocks after
+its sample is accepted. A lock report comes within the head and interpolator
+latency of 19 clocks plus the segment path budget of 256 clocks, and an
+interval result within 19 plus 448 clocks (the budgets of the frequency unit
+design, section 6). The lock report leaves stage 2 of the context pipeline,
+ahead of the discriminator, so the segment path budget covers it.
+
 2.7 Interrupt
 -------------
 

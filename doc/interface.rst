@@ -1178,6 +1178,14 @@ last. The type is in bits [127:124] of the first word. A channel's records
 are in event order. A record that does not fit in the record FIFO is dropped
 whole, REC_DROPPED counts it and the record-dropped cause is raised.
 
+While TREADY of ``m_axis_rec`` is held high, the first word of a record is
+presented within a bound counted from the event that completes it, with every
+channel running and even with the record FIFO full at that event. The bound is
+600 clocks from the sample n_c that evaluates the last chip of the interval for
+a track record, 410 clocks from the sample n_c for a track or lock-lost event,
+and 140 clocks from the start sample or the APB clock of the STOP for a started
+or stopped event.
+
 .. list-table:: Track record, word 0
    :header-rows: 1
 
