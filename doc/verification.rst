@@ -402,6 +402,51 @@ words, because the specification leaves its precision open. The channelizer's
 apply index of every word is checked against the rule of section 8.2 of the
 specification.
 
+3.4 Record latency
+------------------
+
+Every top-level test checks the record latency bounds of the interface
+specification (section 10), and a record presented later than its bound is
+an error. The environment keeps the clock of each channel's last 16,384
+accepted samples and of every accepted STOP. A record is timed on the clock
+its first word is first presented. A track record is timed from its
+interval's last sample, taken from the model record of the same channel,
+generation and interval. Started, track and lock-lost events are timed from
+the sample their index names, and a stopped event from the STOP whose
+CH_SAMPLE_INDEX it carries, to within 8 samples. A record that saw TREADY low
+or a reset on any clock from that start to its presentation is counted as
+skipped and not timed. An index outside the history with TREADY high since,
+a track record without a model record or a stopped event without a STOP is
+an error. Start-refused events and acquisition records are not timed.
+
+Each test prints, per kind, the worst latency, the records timed and those
+skipped. ``top_full_load`` and ``top_full_load_open`` drive TREADY at random,
+so they time only a few started events. The worst figures over the 51
+top-level tests are listed below. The track record figure is the burst of 32
+intervals ending together.
+
+.. list-table:: Worst record latency
+   :header-rows: 1
+
+   * - Record
+     - Worst (clocks)
+     - Target
+   * - Track record
+     - 368
+     - ``make test-top_fin_burst``
+   * - Track event
+     - 129
+     - ``make test-top_fin_burst``
+   * - Lock-lost event
+     - 69
+     - ``make test-top_cmd_report_race``
+   * - Started event
+     - 5
+     - ``make test-top_acq_abort_h0`` and others
+   * - Stopped event
+     - 4
+     - ``make test-top_cmd_report_race``
+
 4. Tests
 ========
 
