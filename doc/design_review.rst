@@ -129,8 +129,10 @@ The table below lists the faults of the first review.
      - Interval finalisation on the segment path pushed the last table write
        to 577 clocks, past the limit.
      - Minor
-     - Separate finalisation engine with one interval to finish.
-     - ``freq_noise`` (5,674 clocks for 32 intervals ending together)
+     - Separate finalisation engine, since rebuilt to take one interval
+       every 8 clocks (row 4.2).
+     - ``freq_noise`` (last of 32 track FLL entries 122 clocks, last result
+       328 clocks after its segment)
    * - 1.14
      - With one point per sample a skipped segment end lost its update.
      - Minor
@@ -302,3 +304,75 @@ flip-flop design.
        segment or one later, AUTO_REACQUIRE), ``top_pullin_limit_zero``,
        ``top_pullin_limit_open``. With the model's old rule the test fails
        at channel 0, segment 0.
+
+4. Review of the verification findings
+======================================
+
+Verification of ``glj_top`` against the interface specification found the
+faults below. The finalisation engine was rebuilt as a result, which changes
+the architecture of ``glj_freq``, and its new budgets were worked for 32
+intervals ending together followed by a run of one channel. Each test named
+failed on the design before its fix.
+
+.. list-table:: Review of the verification findings
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 4.1
+     - INTERVAL_N written while a channel tracks moved the running
+       interval's end and middle, and a write of 0 fired an assertion of
+       glj_interp.
+     - Serious
+     - The start loader keeps the INTERVAL_N of each run and loads it into
+       glj_interp and glj_freq with the rest of the start.
+     - ``top_interval_n_live``, ``top_interval_n_zero``,
+       ``interp_interval_n``, ``freq_exact``, ``ctrl``
+   * - 4.2
+     - 32 intervals ending together, then one channel alone at one sample
+       per clock: its FLL update came after interval k + 2 had begun, and
+       after a loss its queued records were dropped.
+     - Serious
+     - A pipelined slope lane forms the FLL request, and a record lane of
+       8-clock beats takes one interval every 8 clocks.
+     - ``top_fin_burst``, ``top_fin_burst_lost_open``, ``freq_noise``
+   * - 4.3
+     - The coherent residual was formed from sums rounded to 2^6, up to
+       0.0017 chip from its formula.
+     - Minor
+     - Exact 28- and 29-bit operands and 67-bit sums.
+     - ``top_rho_precision``
+   * - 4.4
+     - A capture with ACQ_TIMEOUT below 24 was aborted although its
+       channel sent a sample on every clock.
+     - Serious
+     - The timeout counts from the clock at which the command's own port
+       clock reaches the capture, 29 clocks after the command.
+     - ``top_acq_timeout_short``, ``acq_control``
+   * - 4.5
+     - An aborted capture reported h0 as zero.
+     - Minor
+     - The abort waits for h0 and keeps S0 and h0.
+     - ``top_acq_abort_h0``, ``acq_control``
+   * - 4.6
+     - Gain words formed during a stall were not served round robin.
+     - Minor
+     - The next channel is chosen on the clock on which the output is free.
+     - ``top_gain_rr``, ``agc_order``
+   * - 4.7
+     - An APB access held through a reset completed without error and
+       without effect.
+     - Minor
+     - An access with no setup seen since reset is refused with PSLVERR.
+     - ``top_apb_reset_held``, ``ctrl``
+   * - 4.8
+     - A lone interval's record waited up to seven clocks for the free
+       beat count of the record lane, so a STOP against an interval record
+       switched at a distance that varied by trial.
+     - Minor
+     - The beat count waits at zero while the lane is empty.
+     - ``top_cmd_report_race``, ``top_cmd_report_race_open``

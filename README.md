@@ -285,8 +285,8 @@ the suite and are listed in `dv/known_failures.txt`.
   because the solver does not decide queues of two since the order queue was
   added (formal verification, section 6).
 - `top_cmd_report_race` bounds the switch of a report against CH_STATUS from
-  below only, because the specification gives no record latency
-  (verification, section 4).
+  below only. The record latency is bounded separately by the check that
+  every top-level test makes (verification, section 3.4).
 - A STOP on the clock after a START_ACQ's started event drops the started
   record, as the interface specification, section 5.4 allows (glj_head,
   glj_ctrl and glj_top design, section 2.5).
