@@ -103,11 +103,12 @@ table module ``glj_agc_log2_table`` is written by ``scripts/gen_log2.py``.
 The log2 value is scaled by 640 log10(2) held as 197,283 / 2^10 in a
 24 x 19 ``glj_mult``.
 
-Over the whole input range the level differs from 640 log10(P_B) by at most
-0.512 (1/64 dB), of which 0.5 is the rounding. The table, its interpolation
-and the scale add at most 0.012. About 0.35 % of blocks therefore round to
-the neighbour of the exactly rounded level, which only happens within 0.012
-of a rounding boundary.
+For a non-zero block sum the level differs from 640 log10(P_B) by at most
+0.514 (1/64 dB), of which 0.5 is the rounding. The table, its interpolation
+and the scale add at most 0.014 (0.01375 worst over every mantissa,
+exponent and block length, from a calculation of the arithmetic above that
+no make target runs). A block therefore rounds to the neighbour of the
+exactly rounded level only within 0.014 of a rounding boundary.
 
 1.5 Loop
 --------
