@@ -935,27 +935,21 @@ route.
 -----------
 
 The figures of every unit laid out are printed by ``make pnr-report`` and
-kept in the layout table of the README, which also says whether a unit ran
-with the port delays of section 6.1 and the repair after detailed route of
-section 6.2. A unit laid out before one or both of these changes has not been
-run again. The figures are taken with parasitics extracted from the routing
-and power at the WC corner with the default switching activity of the tool.
-Every layout in the README table ran with the minimum port delays of 130 ps
-(section 6.1). The layouts with the constraints of section 5 are listed at
-the end of this section. Every unit laid out meets setup with
-margin and ends without DRC violations.
-
-Fifteen of the twenty layout units have been laid out. ``interp_halfband``
-has been laid out only with the constraints of section 5 (table at the end
-of this section). ``ctrl_rec``, ``ctrl_regs``, ``freq_input``,
-``freq_segment`` and ``freq_finalise`` have no finished layout, because a
-unit of about 25,000 cells takes one to one and a half hours on the shared
-machine (section 6.3) and at most two layouts run at once. ``freq_finalise`` first ran with the port delays of the
-ideal clock and stopped in the clock tree step (section 6.1), which led to
-the port delays at a register's clock pin. With them its clock tree step
-inserted 7 hold buffers and global route 1, and the run was stopped in its
-first detailed route iteration (70 % done after 22 minutes) to free the
-machine.
+kept in the layout tables of the README. The figures are taken with
+parasitics extracted from the routing and power at the WC corner with the
+default switching activity of the tool. Five units (``head``, ``acq_peaks``,
+``interp_halfband``, ``track`` and ``acq_energy``) are laid out with the
+constraints of section 5 and the RTL as it stands, and they pass every check
+of ``make pnr-report`` (table at the end of this section). The other units
+were laid out with the minimum port delays of 130 ps, some also with the
+port delays of the ideal clock or without the repair after detailed route.
+The RTL of ``agc`` and ``ctrl_load`` has changed since. Their reports lack
+setup at BC and hold at WC, so ``make pnr-report`` fails on them until they
+are laid out again. ``ctrl_rec``, ``ctrl_regs``,
+``freq_input``, ``freq_segment`` and ``freq_finalise`` have never finished a
+layout, because a unit of about 25,000 cells takes one to one and a half
+hours on the shared machine (section 6.3) and at most two layouts run at
+once.
 
 Three units with register files ended short of hold at BC without the repair
 after detailed route, and all three meet hold with it, each at a register-file input whose data comes from a
@@ -1005,7 +999,7 @@ following table.
      - −8.92 after the route, +0.09 after one repair pass
 
 The layouts run with the constraints of section 5 are listed in the
-following table. All four meet the sign-off criteria of section 6 and pass
+following table. All five meet the sign-off criteria of section 6 and pass
 ``make pnr-<unit>``.
 
 .. list-table:: Layouts with the constraints of section 5
@@ -1016,38 +1010,46 @@ following table. All four meet the sign-off criteria of section 6 and pass
      - ``make pnr-acq_peaks``
      - ``make pnr-interp_halfband``
      - ``make pnr-track``
+     - ``make pnr-acq_energy``
    * - Cells after synthesis / layout
      - 8,726 / 9,693
      - 3,347 / 3,410
      - 31,491 / 30,648
      - 9,887 / 11,364
+     - 10,467 / 10,556
    * - Cell and macro area / core, µm²
      - 1,411 / 3,252
      - 479 / 1,150
      - 4,277 / 10,604
      - 2,937 / 6,925
+     - 2,024 / 4,981
    * - Worst setup slack at WC / BC, ps
      - +944.2 / +1,006.0
      - +1,172.8 / +1,523.0
      - +906.1 / +1,388.4
      - +872 / +1,358
+     - +1,098 / +1,488
    * - Worst hold slack at WC / BC, ps
      - +9.12 / +1.78
      - +12.92 / +9.77
      - +26.72 / +1.25
      - +13.26 / +2.06
+     - +30.54 / +2.16
    * - Hold buffers in the clock tree, global route and repair after detailed
        route
      - 22, 16, 20
      - 0, 0, 0
      - 87, 0, 0
      - 455, 171, 28
+     - 8, 65, 65 (two passes)
    * - Worst hold slack at BC after detailed route, before its repair, ps
      - −6.78
      - +9.77
      - +1.25
      - −3.49
+     - −5.56
    * - DRC violations, unrouted nets
+     - 0, 0
      - 0, 0
      - 0, 0
      - 0, 0
@@ -1057,6 +1059,7 @@ following table. All four meet the sign-off criteria of section 6 and pass
      - 0.42
      - 22.10
      - 28.50
+     - 12.80
 
 The worst hold path of ``head`` at BC runs from the input ``i_arm`` to the
 write data of its arm table (``fakeregfile_32x46``), which the load

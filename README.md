@@ -240,6 +240,7 @@ delays (build flow, section 6.1) and pass every check of the gate.
 | interp_halfband (glj_interp_halfband) | 4,277 | 10,604 | 40.3 % | 0 | +906 / +1,388 | +26.72 / +1.25 | 0 | 0 | 22.10 | `make pnr-interp_halfband` |
 | acq_peaks (glj_acq_peaks) | 479 | 1,150 | 41.7 % | 0 | +1,173 / +1,523 | +12.92 / +9.77 | 0 | 0 | 0.42 | `make pnr-acq_peaks` |
 | track (glj_track with glj_pngen) | 2,937 | 6,925 | 42.4 % | 12 | +872 / +1,358 | +13.26 / +2.06 | 0 | 0 | 28.50 | `make pnr-track` |
+| acq_energy (glj_acq_energy) | 2,024 | 4,981 | 40.6 % | 2 | +1,098 / +1,488 | +30.54 / +2.16 | 0 | 0 | 12.80 | `make pnr-acq_energy` |
 
 The units below were laid out with the earlier minimum port delays of 130 ps
 and before the changes of the RTL listed in the Known issues. Their figures
@@ -254,7 +255,6 @@ are not sign-off figures, their reports lack setup at BC and hold at WC, and
 | ctrl_load (glj_ctrl_load) | 1,381 | 3,200 | 43.2 % | 6 | +579 / 0 | +36 | 0 | 14.40 | register clock | yes, none needed | `make pnr-ctrl_load` |
 | ctrl_acq (glj_ctrl_acq) | 1,501 | 3,570 | 42.1 % | 5 | +223 / 0 | +20 | 0 | 12.30 | register clock | yes, none needed | `make pnr-ctrl_acq` |
 | acq_decide (glj_acq_decide) | 1,691 | 4,081 | 41.4 % | 0 | +727 / 0 | +30 | 0 | 3.94 | ideal clock | no | `make pnr-acq_decide` |
-| acq_energy (glj_acq_energy) | 2,024 | 4,981 | 40.6 % | 2 | +1,098 / 0 | +0.1 | 0 | 12.80 | register clock | yes, one pass | `make pnr-acq_energy` |
 | interp_dll (glj_dll) | 1,063 | 2,615 | 40.7 % | 2 | +941 / 0 | +2 | 0 | 6.67 | register clock | yes, one pass | `make pnr-interp_dll` |
 | freq_fll (glj_fll) | 1,630 | 3,866 | 42.2 % | 4 | +848 / 0 | +5 | 0 | 13.10 | ideal clock | no | `make pnr-freq_fll` |
 | acq_corr (glj_acq_corr, 32 of 256 cells) | 2,576 | 6,452 | 39.9 % | 0 | +1,026 / 0 | +49 | 0 | 4.17 | ideal clock | no | `make pnr-acq_corr` |
@@ -302,8 +302,8 @@ the suite and are listed in `dv/known_failures.txt`.
 - The 2,604 ps target reaches ABC, but the flow's ABC script has no place
   for it, so the mapping is the same with and without it (build flow,
   section 5).
-- Only head, interp_halfband, acq_peaks and track are laid out with the
-  current port delays and pass the gate of `make pnr`. Every other layout unit must
+- Only head, interp_halfband, acq_peaks, track and acq_energy are laid out
+  with the current port delays and pass the gate of `make pnr`. Every other layout unit must
   be laid out again, because the port delays changed and because the RTL of
   agc, ctrl_regs, ctrl_load, freq_input, freq_segment and freq_finalise and
   of the logic of glj_acq, glj_interp and glj_freq outside the layout units
