@@ -463,23 +463,28 @@ table.
    * - Run
      - Result
    * - ``make xstart-netlist-acq0_fll0``
-     - Passes on the netlist of the current RTL (compile 86 s at 4.1 GB,
-       run 139 s at 1.5 GB). On the netlist before the reset of the
-       ``glj_jump`` counters it failed. The control outputs were known in
-       reset and for the first 140 clocks after it, but from the first
-       START_AT on ``m_axis_rec_tvalid``, ``m_axis_rec_tlast`` and
-       ``o_irq`` were unknown.
+     - Passes on the netlist of section 5.3 (compile 44 s at 4.3 GB, run
+       70 s at 1.6 GB). On the netlist before the reset of the ``glj_jump``
+       counters it failed. The control outputs were known in reset and for
+       the first 140 clocks after it, but from the first START_AT on
+       ``m_axis_rec_tvalid``, ``m_axis_rec_tlast`` and ``o_irq`` were
+       unknown.
    * - ``make xstart-netlist-default``
-     - Passes on the netlist of the current RTL (compile 99 s at 6.3 GB,
-       run 164 s at 2.3 GB). Before the reset it failed on the same clock
-       with the same outputs.
+     - Passed on the netlist of the RTL before the changes of the interval
+       length, the finaliser, the acquisition timeout, the gain words and
+       the APB reset rule (compile 99 s at 6.3 GB, run 164 s at 2.3 GB).
+       Before the reset of the ``glj_jump`` counters it failed on the same
+       clock with the same outputs.
    * - ``make xstart-netlist-jump``
      - Passes on the ``glj_jump`` netlist with the reset of its row and bit
        counters, and fails on the netlist without it
    * - ``make gls-acq0_fll0``
-     - ``full_load`` passes (section 5.1)
+     - ``full_load`` passes on the netlist of section 5.3 (267,879 clocks,
+       64 track and 64 event records, 443 gain words, blocks built in
+       884 s, testbench build 76 s, run 84 s)
    * - ``make gls-default``
-     - ``full_load`` passes (section 5.1)
+     - ``full_load`` passed on the netlist of the RTL before the changes
+       named above (section 5.1)
 
 The failure of ``make xstart-netlist`` was traced in the ``acq0_fll0``
 netlist. The row counter ``row_pos_r`` of ``glj_jump`` had no reset, and

@@ -199,10 +199,10 @@ counters. The other accuracy and the coverage figures predate that reset.
 | Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +398 ps worst setup slack at WC, +964 ps at BC | `make synth-acq0_fll0` |
 | Hold after floorplan, ACQ_EN=0 FLL_EN=0, ideal clock, no hold repair | No negative slack | −18 ps at WC and BC (miss, Known issues) | `make synth-acq0_fll0` |
 | Cells, ACQ_EN=0 FLL_EN=0 | | 409,197 cells, 53,694 flops, 89 macros | `make synth-acq0_fll0` |
-| Top-level test `full_load` on the synthesized netlist in Verilator, ACQ_EN=0 FLL_EN=0 | Passes against the model | Passes, 267,879 clocks, 64 track records, 64 event records and 419 gain words against the model (run 3 min 52 s after a build of about 17 min) | `make gls-acq0_fll0` |
-| Top-level test `full_load` on the synthesized netlist in Verilator, default build | Passes against the model | Passes, 317,561 clocks, one acquisition, 76 track records, 66 event records and 481 gain words against the model (run 16 min 47 s after a build of about 27 min) | `make gls-default` |
-| Synthesized netlist from unknown state through reset in Icarus, default build | Every control output known | Passes (compile 99 s at 6.3 GB, run 164 s at 2.3 GB) | `make xstart-netlist-default` |
-| Synthesized netlist from unknown state through reset in Icarus, ACQ_EN=0 FLL_EN=0 | Every control output known | Passes (compile 86 s at 4.1 GB, run 139 s at 1.5 GB) | `make xstart-netlist-acq0_fll0` |
+| Top-level test `full_load` on the synthesized netlist in Verilator, ACQ_EN=0 FLL_EN=0 | Passes against the model | Passes, 267,879 clocks, 64 track records, 64 event records and 443 gain words against the model (run 84 s after a build of about 16 min) | `make gls-acq0_fll0` |
+| Top-level test `full_load` on the synthesized netlist in Verilator, default build | Passes against the model | Not run on the current RTL (Known issues) | `make gls-default` |
+| Synthesized netlist from unknown state through reset in Icarus, default build | Every control output known | Not run on the current RTL (Known issues) | `make xstart-netlist-default` |
+| Synthesized netlist from unknown state through reset in Icarus, ACQ_EN=0 FLL_EN=0 | Every control output known | Passes (compile 44 s at 4.3 GB, run 70 s at 1.6 GB) | `make xstart-netlist-acq0_fll0` |
 
 ### Synthesis
 
