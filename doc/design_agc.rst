@@ -413,13 +413,11 @@ about 0.19 dB, so the last of them can land just outside 0.25 dB.
 1.11 Implementation
 -------------------
 
-Synthesized on its own at the slow corner (``make synth-default`` with
-``SYNTH_TOP=glj_agc``), ``glj_agc`` is 26,903 cells and six
-``fakeregfile_32x46`` tiles after floorplan, of which 2,752 cells are flops.
-The worst setup slack is 1,024 ps at 2,604 ps, on a path that ends in the
-top level of the unit, and the paths into and out of the three RAM wrappers
-of ``glj_agc`` have at least 1,157 ps. The pending words, arbiter and counters of
-``glj_agc_words`` account for 8,869 cells.
+In the default build synthesized at the slow corner (``make synth-default``)
+``glj_agc`` is 27,595 cells, 2,693 of them flops, and six
+``fakeregfile_32x46`` tiles after floorplan, with at least 1,178 ps of setup
+slack on paths into and out of it. The unit has not been synthesized on its
+own since the round-robin choice of ``glj_agc_words`` was rebuilt.
 
 2. Ports
 ========

@@ -692,10 +692,9 @@ clocks. RTL assertions check the slope table write against 19 clocks and the
 result against 320 clocks from the snapshot (``a_slope_budget``,
 ``a_record_budget``).
 
-The last synthesis of ``glj_freq`` (``make synth-default``, 104,673 cells,
-18,068 flops and 37 ``fakeregfile_32x46`` tiles) predates the finaliser of
-section 4 and the exact timing residual operands, and it has not been run
-again. Every stage holds at most one adder of up to 80 bits, one shifter or
+In the default build synthesized at the slow corner (``make synth-default``)
+``glj_freq`` is 124,610 cells, 20,929 flops and 39 register-file tiles after
+floorplan, with at least 929 ps of setup slack on paths into it. Every stage holds at most one adder of up to 80 bits, one shifter or
 a ``glj_mult``. The two 29 x 29 products of the timing residual in
 ``glj_freq_segment`` are split by ``glj_mult`` into four products of 15-bit
 and 14-bit halves, formed from its inputs in the first stage and summed in

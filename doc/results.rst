@@ -26,8 +26,11 @@ requirements. The DLL figures were measured with the reset gains (DLL_KP
 section 8.1 of the specification. Every run also checks each record against
 the model with the tolerances of the verification document, and every run
 below was clean against the model, whose chips follow the fixed point of the
-specification (section 1.1 below). The runs were made before the row and bit
-counters of glj_jump were given a reset.
+specification (section 1.1 below). ``uc1``, ``uc2`` and ``uc4`` were run on
+the RTL as it stands. The other runs were made before the row and bit
+counters of glj_jump were given a reset and before the changes of the
+interval length, the finaliser, the timing residual, the acquisition timeout
+and the gain words.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -58,7 +61,7 @@ counters of glj_jump were given a reset.
      - ``uc2``
    * - Two-ray code phase, largest distance from the model
      - 1/128 chip
-     - 0.00002 chip
+     - 0.00001 chip
      - ``uc2``
    * - Settling after a 30 dB step, worst, L = 128, 256
      - 500 µs

@@ -163,17 +163,20 @@ reset value in it against the register package and the interface tables.
 ## Results
 
 The use-case figures are from seed 1 on the reset DLL gains (DLL_KP 2,048,
-DLL_KI 32,768), on which `make uc3` was repeated with the same figures. The
-`uc3_long` figures predate the registered acquisition start of glj_ctrl, the
-new reset DLL gains, the model's chip rounding and the reset of the glj_jump
-counters. The other accuracy and the coverage figures predate that reset.
+DLL_KI 32,768). Use cases 1, 2 and 4 and the coverage were run on the RTL as
+it stands. The `make uc3`, `make corners` and `make acq_mc` figures predate
+the changes of the interval length, the finaliser, the timing residual, the
+acquisition timeout, the gain words and the APB reset rule, and the
+`uc3_long` figures are older still (registered acquisition start of
+glj_ctrl, reset DLL gains, the model's chip rounding and the reset of the
+glj_jump counters).
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Use case 1, frequency RMS, default build | ≤ 1.15 × CRB | 1.383 Hz = 1.041 × CRB, 1.000 × model | `make uc1` |
 | Use case 1, frequency RMS, ACQ_EN=0 FLL_EN=0 | ≤ 1.15 × CRB | 1.421 Hz = 1.059 × CRB, 1.000 × model | `make uc1_open` |
 | Use case 2, code-phase RMS | ≤ 1/64 chip | 0.01326 chip | `make uc2` |
-| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00002 chip | `make uc2` |
+| Use case 2, two-ray, distance from the model | ≤ 1/128 chip | 0.00001 chip | `make uc2` |
 | Use case 3, acquired in one dwell at −20 dB, 1,024-chip window, carrier within ±2 kHz | ≥ 95 of 100 | 97 of 100 | `make uc3` |
 | Use case 3, false alarms in noise-only searches | ≤ 1 of 100 | 0 of 100 | `make uc3` |
 | Use case 3, position of peak 0 less the true code phase | within ½ chip | +0.0209 chip mean, 0.256 chip worst | `make uc3` |
@@ -182,7 +185,7 @@ counters. The other accuracy and the coverage figures predate that reset.
 | Use case 3, NumPy Monte Carlo of the specified design, acquisition and false alarm | | 0.951 and 0.007 over 1,000 searches | `make acq_mc ACQ_MC_SEARCHES=1000` |
 | Use case 4, settling after 30 dB, L = 128, 256 | ≤ 500 µs | 340 and 357 µs | `make uc4` |
 | Use case 4, settling after 30 dB, L = 512, 1,024 | ≤ 500 µs | 523 and 723 µs (miss) | `make uc4` |
-| Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | +0.002, −0.010, −0.008, −0.006 dB, no lock lost, all 896 records agree with the model | `make uc4` |
+| Use case 4, mean steady error, L = 128 to 1,024 | ≤ 0.05 dB | +0.002, −0.010, −0.008, −0.006 dB, no lock lost, every record agrees with the model | `make uc4` |
 | Corner, unwrap with a residual near half a turn per segment | ≤ 5 × CRB, no slip | 2.20 × CRB, largest residual 0.4997 turn, no slip | `make corners` |
 | Corner, truncated periods with ±10 ppm code Doppler | ≤ 1/64 chip | 0.0104 chip worst (period of 3 chips) | `make corners` |
 | Corner, ±10 ppm code Doppler over 900 segments | ≤ 1/64 chip | 0.0054 chip | `make corners` |
@@ -192,7 +195,7 @@ counters. The other accuracy and the coverage figures predate that reset.
 | DLL discriminator table write, last of 32 segments ending on consecutive clocks | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Track FLL table write, last of 32 intervals ending on consecutive clocks | ≤ 256 clocks | 122 clocks | `make test-freq_noise` |
 | Interval result at glj_ctrl, last of 32 intervals ending on consecutive clocks | ≤ 448 clocks | 331 clocks, results 8 clocks apart | `make test-freq_noise` |
-| Coverage of the RTL, lines and branches | ≥ 90 % | 99.2 % of lines, 98.0 % of branches, every cover point of the test plan hit | `make coverage` |
+| Coverage of the RTL, lines and branches | ≥ 90 % | 99.4 % of lines, 98.7 % of branches, every cover point of the test plan hit | `make coverage` |
 | Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +310 ps worst setup slack at WC, +968 ps at BC | `make synth-default` |
 | Hold after floorplan, default build, ideal clock, no hold repair | No negative slack | −18 ps at WC and BC (miss, Known issues) | `make synth-default` |
 | Cells, default build | | 624,593 cells, 76,034 flops, 107 macros | `make synth-default` |
