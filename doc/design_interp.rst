@@ -561,9 +561,9 @@ floorplan (``make synth-default``) are listed below.
    * - Item
      - Result
    * - Cells
-     - 126,214
+     - 125,137
    * - Flops
-     - 13,508
+     - 13,516
    * - Macros
      - 19 fakeregfile_32x46 tiles (section 2.2)
    * - Worst setup slack into and out of the unit
