@@ -470,11 +470,9 @@ table.
        ``m_axis_rec_tvalid``, ``m_axis_rec_tlast`` and ``o_irq`` were
        unknown.
    * - ``make xstart-netlist-default``
-     - Passed on the netlist of the RTL before the changes of the interval
-       length, the finaliser, the acquisition timeout, the gain words and
-       the APB reset rule (compile 99 s at 6.3 GB, run 164 s at 2.3 GB).
-       Before the reset of the ``glj_jump`` counters it failed on the same
-       clock with the same outputs.
+     - Passes on the netlist of section 5.3 (compile 57 s at 6.5 GB, run
+       97 s at 2.3 GB). Before the reset of the ``glj_jump`` counters it
+       failed on the same clock with the same outputs.
    * - ``make xstart-netlist-jump``
      - Passes on the ``glj_jump`` netlist with the reset of its row and bit
        counters, and fails on the netlist without it
