@@ -481,8 +481,10 @@ table.
        64 track and 64 event records, 443 gain words, blocks built in
        884 s, testbench build 76 s, run 84 s)
    * - ``make gls-default``
-     - ``full_load`` passed on the netlist of the RTL before the changes
-       named above (section 5.1)
+     - ``full_load`` passed on the netlist of the RTL before the changes of
+       the interval length, the finaliser, the acquisition timeout, the gain
+       words and the APB reset rule (section 5.1), and has not been run on
+       the netlist of section 5.3
 
 The failure of ``make xstart-netlist`` was traced in the ``acq0_fll0``
 netlist. The row counter ``row_pos_r`` of ``glj_jump`` had no reset, and
