@@ -916,9 +916,9 @@ accepted miss that is met again is reported for removal.
 
 The figures below come from every test of ``make test`` on seed 1, as
 ``make coverage`` reported them in a run of ``bash .ci/run`` on a clean
-clone. The design reaches 4,606 of 4,643 lines and 880 of 898 branches. The
-run was made before the reset values of DLL_KP and DLL_KI changed and before
-the row and bit counters of ``glj_jump`` were given a reset.
+clone of the RTL as it stands, before the record latency check of section
+3.4 was added to the testbench. The design reaches 4,577 of 4,606 lines and
+898 of 910 branches, and every cover point of the test plan is hit.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -928,7 +928,7 @@ the row and bit counters of ``glj_jump`` were given a reset.
      - Branches
    * - acq
      - 98.5%
-     - 98.2%
+     - 98.3%
    * - agc
      - 99.0%
      - 100.0%
@@ -939,8 +939,8 @@ the row and bit counters of ``glj_jump`` were given a reset.
      - 99.9%
      - 98.5%
    * - freq
+     - 99.2%
      - 98.6%
-     - 96.1%
    * - head
      - 100.0%
      - 100.0%
@@ -963,8 +963,8 @@ the row and bit counters of ``glj_jump`` were given a reset.
      - 99.2%
      - 95.0%
    * - Design
-     - 99.2%
-     - 98.0%
+     - 99.4%
+     - 98.7%
 
 7. Planted faults
 =================
@@ -1029,5 +1029,10 @@ The faults that their first test did not catch are handled as follows.
      - Killed by ``mut_interp_sat``. The clamp cannot be reached from 16-bit
        samples, so the test forces the rounded sums in front of it in every
        point and component.
+   * - m25
+     - freq
+     - Killed by ``freq_exact``, which checks the kind of every FLL table
+       entry. It passed ``freq_noise``, its first test, once the finaliser
+       was rebuilt.
 
 The draw gave no fault to ``nco``, ``track``, ``top`` or the common cells.
