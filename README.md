@@ -306,17 +306,17 @@ the suite and are listed in `dv/known_failures.txt`.
   for it, so the mapping is the same with and without it (build flow,
   section 5).
 - Only head, interp_halfband, acq_peaks, track and acq_energy are laid out
-  with the current port delays and pass the gate of `make pnr`. Every other layout unit must
-  be laid out again, because the port delays changed and because the RTL of
-  agc, ctrl_regs, ctrl_load, freq_input, freq_segment and freq_finalise and
-  of the logic of glj_acq, glj_interp and glj_freq outside the layout units
-  changed. ctrl_rec, ctrl_regs, freq_input, freq_segment and freq_finalise
-  have never been laid out. A run takes one to two and a half hours on the
-  shared machine and at most two run at once (build flow, sections 6.3 and
-  6.4).
+  with the current port delays and pass the gate of `make pnr`. Every other
+  layout unit must be laid out again, because the port delays changed and
+  because the RTL of agc, ctrl_regs, ctrl_load, freq_input, freq_segment and
+  freq_finalise and of the logic of glj_acq, glj_interp and glj_freq outside
+  the layout units changed. ctrl_rec, ctrl_regs, freq_input, freq_segment
+  and freq_finalise have never been laid out. A run takes one to two and a
+  half hours on the shared machine and at most two run at once (build flow,
+  sections 6.3 and 6.4).
 - `make gls-default`, `make uc3`, `make uc3_long` and `make corners` have
   not been run on the current RTL (Results).
-- The limit of the timing-residual quotient (±4 − 2^-22), the limit of the
+- The limit of the timing-residual quotient, ±(4 − 2^-22), the limit of the
   track FLL error and the saturation of the FLL's correction and drift terms
   set no flag in the records, although the requirements ask for a flag on
   every saturating accumulator (interface specification, sections 7.4, 7.5
