@@ -481,10 +481,9 @@ table.
        64 track and 64 event records, 443 gain words, blocks built in
        884 s, testbench build 76 s, run 84 s)
    * - ``make gls-default``
-     - ``full_load`` passed on the netlist of the RTL before the changes of
-       the interval length, the finaliser, the acquisition timeout, the gain
-       words and the APB reset rule (section 5.1), and has not been run on
-       the netlist of section 5.3
+     - ``full_load`` passes on the netlist of section 5.3 (317,561 clocks,
+       one acquisition, 76 track and 66 event records, 513 gain words,
+       blocks built in 1,005 s, testbench build 108 s, run 164 s)
 
 The failure of ``make xstart-netlist`` was traced in the ``acq0_fll0``
 netlist. The row counter ``row_pos_r`` of ``glj_jump`` had no reset, and

@@ -203,7 +203,7 @@ glj_jump counters).
 | Hold after floorplan, ACQ_EN=0 FLL_EN=0, ideal clock, no hold repair | No negative slack | −18 ps at WC and BC (miss, Known issues) | `make synth-acq0_fll0` |
 | Cells, ACQ_EN=0 FLL_EN=0 | | 409,197 cells, 53,694 flops, 89 macros | `make synth-acq0_fll0` |
 | Top-level test `full_load` on the synthesized netlist in Verilator, ACQ_EN=0 FLL_EN=0 | Passes against the model | Passes, 267,879 clocks, 64 track records, 64 event records and 443 gain words against the model (run 84 s after a build of about 16 min) | `make gls-acq0_fll0` |
-| Top-level test `full_load` on the synthesized netlist in Verilator, default build | Passes against the model | Not run on the current RTL (Known issues) | `make gls-default` |
+| Top-level test `full_load` on the synthesized netlist in Verilator, default build | Passes against the model | Passes, 317,561 clocks, one acquisition, 76 track records, 66 event records and 513 gain words against the model (run 164 s after blocks built in about 17 min) | `make gls-default` |
 | Synthesized netlist from unknown state through reset in Icarus, default build | Every control output known | Passes (compile 57 s at 6.5 GB, run 97 s at 2.3 GB) | `make xstart-netlist-default` |
 | Synthesized netlist from unknown state through reset in Icarus, ACQ_EN=0 FLL_EN=0 | Every control output known | Passes (compile 44 s at 4.3 GB, run 70 s at 1.6 GB) | `make xstart-netlist-acq0_fll0` |
 
@@ -314,8 +314,8 @@ the suite and are listed in `dv/known_failures.txt`.
   and freq_finalise have never been laid out. A run takes one to two and a
   half hours on the shared machine and at most two run at once (build flow,
   sections 6.3 and 6.4).
-- `make gls-default`, `make uc3`, `make uc3_long` and `make corners` have
-  not been run on the current RTL (Results).
+- `make uc3`, `make uc3_long` and `make corners` have not been run on the
+  current RTL (Results).
 - The limit of the timing-residual quotient, ±(4 − 2^-22), the limit of the
   track FLL error and the saturation of the FLL's correction and drift terms
   set no flag in the records, although the requirements ask for a flag on
