@@ -47,6 +47,11 @@ PNR_PARAMS_interp_farrow := FIRST=0
 # One eighth of the 256-cell correlator bank
 PNR_PARAMS_acq_corr := CELLS=32
 
+# Core utilisation in percent, per unit (PNR_UTIL_<unit>), default that of
+# syn/config.mk. The register block has 3,614 port bits, more than the die
+# edge of its cells at 40 % can place at the pin pitch of the flow.
+PNR_UTIL_ctrl_regs := 25
+
 # Hold repair margin of the clock tree and global route steps in ps, per
 # unit (PNR_HOLD_MARGIN_<unit>), default 0. A margin there applies to every
 # endpoint at both corners, so misses that only show after extraction are
@@ -61,7 +66,8 @@ PNR_FLOW_$(1) = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk FLOW_HOME=$(FLOW_HOME) \
   WORK_HOME=$(ROOT)/$(PNR_ROOT)/$(1) GLJ_TOP=$(PNR_TOP_$(1)) \
   GLJ_FLIST=$(ROOT)/$(TOP_FLIST) GLJ_PARAMS="$(PNR_PARAMS_$(1))" \
-  NUM_CORES=$(PNR_CORES) $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1)))
+  NUM_CORES=$(PNR_CORES) $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1))) \
+  $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1)))
 
 .PHONY: pnr-$(1)
 pnr-$(1):
