@@ -525,7 +525,7 @@ of section 2.3 for completeness.
      - Reader
    * - Context (``glj_freq_segment``)
      - Section 2.3
-     - 540
+     - 568
      - Stage 7
      - Issued with the segment, used on stage 1
    * - Segment state (``glj_freq_seg_state``)
@@ -545,7 +545,7 @@ of section 2.3 for completeness.
      - C, previous C
      - 64
      - Filter stage 4, the same write as the FLL state
-     - Issued on stage 10 of the slope lane, used on stage 11
+     - Issued on stage 12 of the slope lane, used on stage 13
    * - Interval length (``glj_freq_segment``)
      - INTERVAL_N of the run (8)
      - 8
@@ -555,11 +555,12 @@ of section 2.3 for completeness.
      - ``CH_PERIOD`` (25), ``CH_NCO_FREQ`` (32)
      - 57
      - ``i_cfg_wr``, one field per write through the write mask
-     - Issued on stage 10 of the slope lane, used on stage 11
+     - Issued on stage 12 of the slope lane, registered on stage 13, used
+       on stage 14
    * - Slope (``glj_finalise``)
      - Record frequency (40), FLL lock flag, ``CH_PERIOD`` (25)
      - 66
-     - Stage 14 of the slope lane
+     - Stage 16 of the slope lane
      - Issued on every clock of record stage 4, used on its last clock
 
 The FLL state table is read on stage 0 and its read data is registered
@@ -674,7 +675,7 @@ and at N = 150 their last segments, arrive on consecutive clocks.
      - 122 clocks
    * - 32 intervals ending together, last result
      - 448 clocks from glj_interp
-     - 331 clocks
+     - 328 clocks
    * - 32 intervals ending together, spacing of the results
      - 8 clocks
      - 8.0 clocks
@@ -773,7 +774,7 @@ The tests are listed below, with their results for the seeds in
    * - freq_noise
      - 32 channels in bursts on consecutive clocks, noise, fades, N = 150,
        32 intervals ending together, the budgets of section 6
-     - Pass, last track FLL entry after 122 clocks, last result after 331
+     - Pass, last track FLL entry after 122 clocks, last result after 328
        clocks, results 8.0 clocks apart, code phase within 7e-6 chip
    * - freq_short
      - N = 1, 40 intervals on 4 channels

@@ -271,10 +271,8 @@ The ports are listed in the following table.
 The synthesis results at the slow corner after floorplan are listed in the
 following table. They come from the ACQ_EN = 0, FLL_EN = 0 build at
 2,604 ps (``make synth-acq0_fll0``), and neither unit has a build parameter.
-The run was made before the row and bit counters of ``glj_jump`` were given
-a reset. The slack is the worst of
-the paths into and out of the unit. ``glj_pngen`` is not reported apart from
-``glj_track``, which contains it.
+The slack is the worst of the paths into and out of the unit. ``glj_pngen``
+is not reported apart from ``glj_track``, which contains it.
 
 .. list-table:: Synthesis results
    :header-rows: 1
@@ -285,12 +283,12 @@ the paths into and out of the unit. ``glj_pngen`` is not reported apart from
      - Macros
      - Worst setup slack (ps)
    * - ``glj_jump``
-     - 27,442
-     - 2,960
+     - 27,919
+     - 2,961
      - 0
      - 1,975
    * - ``glj_track`` with ``glj_pngen``
-     - 10,375
+     - 10,505
      - 2,170
      - 12
      - 1,616

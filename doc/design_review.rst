@@ -9,10 +9,10 @@ Design review
 ####################
 
 The plan was reviewed twice, before and during design, and the move of the
-per-channel state into RAM tables was reviewed again, each time by reviewers
-who had no part in it and worked concrete cases through it. Every fault they could show
-is listed below with its severity, the fix in the design and the test or run
-that covers it. A test named here is a ``make test`` test unless another make
+per-channel state into RAM tables was reviewed again, each time
+independently and by working concrete cases through it. Every fault that a
+case could show is listed below with its severity, the fix in the design and
+the test or run that covers it. A test named here is a ``make test`` test unless another make
 target is given. A row whose test does not exist yet says so.
 
 1. First review

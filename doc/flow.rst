@@ -354,11 +354,11 @@ failure. A missing netlist, a failed Yosys step, split or block build, a
 failed testbench build, a run over ``GLS_TIMEOUT`` and a run without a
 ``PASS`` line all fail.
 
-``full_load`` passes on the tracking-only netlist (``make gls-acq0_fll0``,
-seed 1). It ran 267,879 clocks and matched 64 track records, 64 event
-records and 419 gain words with the model, the same counts as
-``top_full_load_open`` on the RTL with the same seed. The steps of that run
-are given in the following table. The run was made with
+The steps of a run of ``make gls-acq0_fll0`` (seed 1) are given in the
+following table. The run was made on the netlist of the RTL before the
+changes of the interval length, the finaliser, the timing residual, the
+acquisition timeout, the gain words and the APB reset rule, and section 5.2
+gives the results on the current netlist. It was made with
 ``GLS_BLOCK_JOBS=2``, ``GLS_JOBS=3`` and ``GLS_MEMORY_FLOOR_GB=10``, and the
 time spent waiting for memory is left out. Times are wall-clock times on the
 shared machine and vary between runs. The peak is the largest resident set
@@ -396,12 +396,10 @@ processes of the script, sampled every 5 s.
 
 The run takes about 25 times as long as the same test on the RTL (9.2 s).
 
-The default netlist (``make gls-default``, same settings) has 3,235,747
-statements. The correlator bank of ``glj_acq`` is one module of 857,508
-statements, which cannot be split and becomes a block of its own.
-``full_load`` passes on this netlist (seed 1). It ran 317,561 clocks with
-one acquisition and matched 76 track records, 66 event records and 481 gain
-words with the model. The steps are given in the following table. The run
+The default netlist of the same RTL (``make gls-default``, same settings)
+has 3,235,747 statements. The correlator bank of ``glj_acq`` is one module
+of 857,508 statements, which cannot be split and becomes a block of its own.
+The steps of its run (seed 1) are given in the following table. The run
 was made again from the built blocks after a first run was stopped.
 
 .. list-table:: Netlist simulation of the default build
@@ -1153,9 +1151,9 @@ table.
      - Power context, apply index, loop state, gain word
      - 6 ``fakeregfile_32x46``
    * - ``glj_freq``
-     - Segment FIFO, context, segment state, FLL state and correction, snapshot
-       queue, configuration
-     - 37 ``fakeregfile_32x46``
+     - Segment FIFO, context, segment state, interval length, FLL state and
+       correction, snapshot queue, configuration, slope
+     - 39 ``fakeregfile_32x46``
    * - ``glj_ctrl``
      - Configuration copies, gain, acquisition configuration and state, check
        table, record FIFO

@@ -194,7 +194,7 @@ glj_jump counters).
 | Jump latency, degree 2 and 25 | < 64 cycles | 30 and 53 cycles | `make test-jump` |
 | DLL discriminator table write, last of 32 segments ending on consecutive clocks | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Track FLL table write, last of 32 intervals ending on consecutive clocks | ≤ 256 clocks | 122 clocks | `make test-freq_noise` |
-| Interval result at glj_ctrl, last of 32 intervals ending on consecutive clocks | ≤ 448 clocks | 331 clocks, results 8 clocks apart | `make test-freq_noise` |
+| Interval result at glj_ctrl, last of 32 intervals ending on consecutive clocks | ≤ 448 clocks | 328 clocks, results 8 clocks apart | `make test-freq_noise` |
 | Coverage of the RTL, lines and branches | ≥ 90 % | 99.4 % of lines, 98.7 % of branches, every cover point of the test plan hit | `make coverage` |
 | Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +310 ps worst setup slack at WC, +968 ps at BC | `make synth-default` |
 | Hold after floorplan, default build, ideal clock, no hold repair | No negative slack | −18 ps at WC and BC (miss, Known issues) | `make synth-default` |
@@ -284,9 +284,10 @@ the suite and are listed in `dv/known_failures.txt`.
 - `make test-interp_bias_narrow` fails with an early-late bias of 0.004 chip
   at half-spacing 4/64. The default 8/64 stays within 0.0013 chip (glj_interp
   design, section 8).
-- The record path is proven with source queues of one record (`make formal`),
-  because the solver does not decide queues of two since the order queue was
-  added (formal verification, section 6).
+- The framing, order and channel order of the record path are proven with
+  source queues of one record (`make formal`), because the solver does not
+  decide queues of two since the order queue was added (formal verification,
+  section 6).
 - `top_cmd_report_race` bounds the switch of a report against CH_STATUS from
   below only. The record latency is bounded separately by the check that
   every top-level test makes (verification, section 3.4).
