@@ -81,7 +81,7 @@ module glj_finalise
   // Slope table
   // ==========================================================================
 
-  // A row is written about 15 clocks after its snapshot and read by the
+  // A row is written 17 clocks after its snapshot and read by the
   // record lane at least 32 clocks after it. The channel's next snapshot
   // comes at least one segment later, after the read.
   logic                           slope_read;
