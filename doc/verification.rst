@@ -566,6 +566,14 @@ The tests below run in ``make test`` on seed 1. Every test uses
        always ready and again held at the record and random afterwards. The
        stopped event must be the next record of the channel, with the index
        of the STOP.
+   * - ``top_gen_alias``
+     - default
+     - Channel 3 runs to two track records and is stopped, then started and
+       stopped seven times, 3,000 samples apart, until its 4-bit generation
+       has wrapped to the first run's value, then started once more with
+       ``LOCK_MAX`` 16, ``LOCK_TRACK`` 12 and ``PULLIN_LIMIT`` 64. A loop
+       table entry of an earlier run must not switch the last run to track,
+       and no record may carry a generation that is not running.
    * - ``top_apb_reads``
      - default
      - Back-to-back reads of every channel's status and index at one sample
