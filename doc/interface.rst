@@ -665,7 +665,7 @@ sample.
 ------------------------
 
 A track interval has N segments, j = 0..N-1, where N is the INTERVAL_N of
-the run (1 to 150, section 9.2). With the unwrapped phases phi_j (turns), the
+the run (1 to 150, section 9.3). With the unwrapped phases phi_j (turns), the
 regression slope is
 
    s = 12 (sum_j j phi_j - (N-1)/2 sum_j phi_j) / (N (N^2 - 1))   turns per segment
