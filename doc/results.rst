@@ -26,11 +26,8 @@ requirements. The DLL figures were measured with the reset gains (DLL_KP
 section 8.1 of the specification. Every run also checks each record against
 the model with the tolerances of the verification document, and every run
 below was clean against the model, whose chips follow the fixed point of the
-specification (section 1.1 below). ``uc1``, ``uc2`` and ``uc4`` were run on
-the RTL as it stands. The other runs were made before the row and bit
-counters of glj_jump were given a reset and before the changes of the
-interval length, the finaliser, the timing residual, the acquisition timeout
-and the gain words.
+specification (section 1.1 below). Every run was made on the RTL as it
+stands.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -575,9 +572,10 @@ each on seed 2, so its draws are independent of those of ``make uc3``, and
 gives both probabilities with 95 % Clopper-Pearson intervals. It runs
 outside CI. Both print their figures with PASS or FAIL and append them to
 ``results.txt`` in their build directories (``build/vuc3`` and
-``build/vuc3_long``). A simulation of 50 trials takes about 150 s of CPU time
-with the pilot and 90 s without, so ``make uc3`` needs about 8 CPU-minutes and
-``make uc3_long`` about 80.
+``build/vuc3_long``). A simulation of 50 trials takes about 40 s of CPU time
+with or without the pilot, and one of 25 trials about 24 s, so ``make uc3``
+needs under 3 CPU-minutes and ``make uc3_long`` about 32. With 2 parallel
+simulations they took 2.5 minutes including the build and 16 minutes.
 The figures are listed below with the Monte Carlo of
 section 6.3 and the theory of section 6.2.
 
@@ -631,11 +629,7 @@ The Monte Carlo intervals are Wilson score intervals at 95 %. The figures of
 default of ``UC3_LONG_CHUNK``. Its acquisition and false-alarm probabilities lie
 inside the intervals of the Monte Carlo, and the theory lies inside the
 interval of the run. The position error of its 959 detections was +0.0033 chip
-on average and 0.337 chip at worst. The run was made before the acquisition
-start event of glj_ctrl was registered on entry to the queue, before the
-reset DLL gains changed and before the row and bit counters of glj_jump were
-given a reset, and it has not been repeated since. ``make uc3`` was repeated
-on the reset DLL gains and gave the figures above.
+on average and 0.337 chip at worst.
 
 With offsets up to ±2 kHz the design as specified acquires with a
 probability close to 0.95, so the count target of 100 trials has no margin.
@@ -856,9 +850,7 @@ configuration.
      - 7
      - -20
      - -0.203
-   * - Design with a step of 2/3 of 2^11 (noise deviation 3.01 steps), a
-       separate run of the same draws (``acq_theory.py --monte-carlo 1000
-       --only design "design with step 2/3"``)
+   * - Design with a step of 2/3 of 2^11 (noise deviation 3.01 steps)
      - 953
      - 6
      - -4
@@ -881,8 +873,8 @@ The RTL trials are compared with the design configuration of the Monte
 Carlo through the statistic E0 · cells / noise sum, which carries more
 information than the decisions. ``make acq_mc`` reads the trial logs of
 ``build/vuc3`` and ``build/vuc3_long`` for this. The comparison below is
-from its default run of 2,000 searches of each kind on the logs of the
-earlier ``make uc3`` run and of the ``make uc3_long`` run of section 6.
+from its default run of 2,000 searches of each kind (``ACQ_MC_JOBS=2``, 139 s)
+on the logs of the ``make uc3`` and ``make uc3_long`` runs of section 6.
 
 .. list-table:: RTL trials against the sample-level Monte Carlo
    :header-rows: 1
@@ -905,10 +897,9 @@ earlier ``make uc3`` run and of the ``make uc3_long`` run of section 6.
 
 The RTL and the Monte Carlo agree within the statistical error, so the
 design loses nothing against the specification beyond the specified
-fixed-point steps, and the RTL of glj_acq was left unchanged. A design that
-matched the specification bit for bit was already shown by the unit tests
-of section 5 of the glj_acq design document, and these runs add that the
-specified arithmetic costs 0.05 dB in all.
+fixed-point steps. A design that matched the specification bit for bit was
+already shown by the unit tests of section 5 of the glj_acq design document,
+and these runs add that the specified arithmetic costs 0.05 dB in all.
 
 The first runs found the positions of every peak a quarter chip above the
 true code phase (mean +0.250 chip, trial 49 on channel 17 at 15255.00 chip

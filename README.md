@@ -163,13 +163,9 @@ reset value in it against the register package and the interface tables.
 ## Results
 
 The use-case figures are from seed 1 on the reset DLL gains (DLL_KP 2,048,
-DLL_KI 32,768). Use cases 1, 2 and 4 and the coverage were run on the RTL as
-it stands. The `make uc3`, `make corners` and `make acq_mc` figures predate
-the changes of the interval length, the finaliser, the timing residual, the
-acquisition timeout, the gain words and the APB reset rule, and the
-`uc3_long` figures are older still (registered acquisition start of
-glj_ctrl, reset DLL gains, the model's chip rounding and the reset of the
-glj_jump counters).
+DLL_KI 32,768), and those of `make uc3_long` from seed 2. Use cases 1 to 4,
+the corners, the comparison of `make acq_mc` with the RTL trials and the
+coverage were run on the RTL as it stands.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -314,8 +310,6 @@ the suite and are listed in `dv/known_failures.txt`.
   and freq_finalise have never been laid out. A run takes one to two and a
   half hours on the shared machine and at most two run at once (build flow,
   sections 6.3 and 6.4).
-- `make uc3`, `make uc3_long` and `make corners` have not been run on the
-  current RTL (Results).
 - The limit of the timing-residual quotient, ±(4 − 2^-22), the limit of the
   track FLL error and the saturation of the FLL's correction and drift terms
   set no flag in the records, although the requirements ask for a flag on
