@@ -408,8 +408,9 @@ of that channel (-10 ppm) still missed by 0.092 chip and the second by
 correlation slope is 0.34 of a long code's (section 7.3 of the
 specification), so the loop and the residual work at a third of their gain.
 The reset gains of 2,048 and 32,768 bring the channel to 0.0104 chip
-(``make corners``), and seeds 2 and 3 to 0.0095 and 0.0043 chip
-(``make corners ACC_SEED=2`` and ``ACC_SEED=3``). With blocks of
+(``make corners``). The worst period-wrap record of seed 2 lies at
+0.0095 chip on a period of 3 chips and that of seed 3 at 0.0042 chip on a
+period of 511 (``make corners ACC_SEED=2`` and ``ACC_SEED=3``). With blocks of
 512 and 1,024 samples the AGC settles a 30 dB step in two corrections and a
 finishing one. Each correction lands a block plus 256
 samples after the last, so at 1,024 samples only three fit in 500 µs. The
