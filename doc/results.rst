@@ -407,7 +407,8 @@ of that channel (-10 ppm) still missed by 0.092 chip and the second by
 0.028 chip, and gains of 4,096 and 16,384 left 0.025 chip. That code's
 correlation slope is 0.34 of a long code's (section 7.3 of the
 specification), so the loop and the residual work at a third of their gain.
-The reset gains of 2,048 and 32,768 bring the channel to 0.0104 chip
+The studies at gains of 256 and 200 and of 1,024 and 4,096 were run on an
+earlier RTL and have not been repeated on the RTL as it stands. The reset gains of 2,048 and 32,768 bring the channel to 0.0104 chip
 (``make corners``). The worst period-wrap record of seed 2 lies at
 0.0095 chip on a period of 3 chips and that of seed 3 at 0.0042 chip on a
 period of 511 (``make corners ACC_SEED=2`` and ``ACC_SEED=3``). With blocks of
