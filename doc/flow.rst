@@ -602,10 +602,10 @@ unit from the report of ``make synth-default`` and the parts from the cell
 statistics of the same run before the floorplan
 (``build/synth/default/reports/asap7/glj_top/base/synth_stat.txt``). The
 logic of these units outside the listed parts is not laid out alone. It is
-the own logic of ``glj_ctrl`` (9,357 cells, and 567 in its check table)
-and of ``glj_interp`` (9,757 cells, and 1,841 in its context and
+the own logic of ``glj_ctrl`` (9,193 cells, and 567 in its check table)
+and of ``glj_interp`` (9,548 cells, and 2,089 in its context, loop and
 configuration tables), the own logic, replica
-lane and sample buffer of ``glj_acq`` (11,318 cells) and about 1,100 cells
+lane and sample buffer of ``glj_acq`` (11,335 cells) and about 800 cells
 of ``glj_freq`` between its parts, and it is timed only in the synthesis and
 floorplan of ``make synth``.
 
@@ -616,22 +616,22 @@ floorplan of ``make synth``.
      - Cells
      - Parts
    * - ``glj_acq``
-     - 194,265
-     - Bank of 256 correlator cells 156,364, laid out as a slice of 32
+     - 196,892
+     - Bank of 256 correlator cells 158,975, laid out as a slice of 32
        cells, decision 12,431, energy 10,293, replica lane 5,505, peak list
        3,738
    * - ``glj_interp``
-     - 126,039
-     - Half-band filter 31,744, three Farrow points 77,052 together, DLL
+     - 125,137
+     - Half-band filter 31,415, three Farrow points 76,677 together, DLL
        6,305
    * - ``glj_freq``
-     - 104,517
-     - Input stage with the CORDIC 44,478, segment unit 26,047, finaliser
-       24,510, FLL 8,413
+     - 124,610
+     - Input stage with the CORDIC 42,090, segment unit 32,168, finaliser
+       41,143, FLL 8,413
    * - ``glj_ctrl``
-     - 62,543, just above the limit
-     - Record path 29,109, register block 10,927, its own logic 9,357,
-       acquisition control 7,076, start loader 4,881
+     - 62,468, just above the limit
+     - Record path 29,008, register block 10,850, its own logic 9,193,
+       acquisition control 6,870, start loader 5,372
 
 6.1 Port budgets
 ----------------
