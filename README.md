@@ -18,7 +18,7 @@ SystemVerilog for the ASAP7 flow. After synthesis and floorplan
 These figures carry no wire delay, because the ASAP7 libraries have no
 wire-load models and the timing after floorplan uses pin capacitance alone,
 and they leave out every path from `i_rst_n`. No release version is named
-yet, because most layout units have not been laid out with the current RTL
+yet, because six layout units have not been laid out with the current RTL
 and port delays, and hold after floorplan is not met (Known issues).
 
 ## Block diagram
@@ -240,22 +240,25 @@ delays (build flow, section 6.1) and pass every check of the gate.
 | acq_peaks (glj_acq_peaks) | 479 | 1,150 | 41.7 % | 0 | +1,173 / +1,523 | +12.92 / +9.77 | 0 | 0 | 0.42 | `make pnr-acq_peaks` |
 | track (glj_track with glj_pngen) | 2,937 | 6,925 | 42.4 % | 12 | +872 / +1,358 | +13.26 / +2.06 | 0 | 0 | 28.50 | `make pnr-track` |
 | acq_energy (glj_acq_energy) | 2,024 | 4,981 | 40.6 % | 2 | +1,098 / +1,488 | +30.54 / +2.16 | 0 | 0 | 12.80 | `make pnr-acq_energy` |
+| ctrl_load (glj_ctrl_load) | 1,478 | 3,354 | 44.1 % | 6 | +514 / +797 | +36.22 / +2.19 | 0 | 0 | 14.50 | `make pnr-ctrl_load` |
+| ctrl_rec (glj_ctrl_rec) | 5,034 | 12,278 | 41.0 % | 3 | +561 / +970 | +62.22 / +3.00 | 0 | 0 | 13.60 | `make pnr-ctrl_rec` |
+| ctrl_regs (glj_ctrl_regs) | 2,138 | 7,488 | 28.6 % | 7 | +513 / +797 | +37.02 / +2.99 | 0 | 0 | 16.40 | `make pnr-ctrl_regs` |
+| ctrl_acq (glj_ctrl_acq) | 1,604 | 3,570 | 44.9 % | 5 | +212 / +653 | +22.11 / +2.25 | 0 | 0 | 12.30 | `make pnr-ctrl_acq` |
+| agc (glj_agc) | 4,377 | 10,554 | 41.5 % | 6 | +787 / +960 | +13.08 / +1.48 | 0 | 0 | 34.30 | `make pnr-agc` |
+| interp_dll (glj_dll) | 1,065 | 2,615 | 40.7 % | 2 | +942 / +1,732 | +22.39 / +2.26 | 0 | 0 | 6.67 | `make pnr-interp_dll` |
+| freq_segment (glj_freq_segment) | 7,245 | 17,176 | 42.2 % | 15 | +707 / +1,275 | +11.97 / +0.61 | 0 | 0 | 46.60 | `make pnr-freq_segment` |
+| freq_fll (glj_fll) | 1,609 | 3,866 | 41.6 % | 4 | +850 / +955 | +42.70 / +0.61 | 0 | 0 | 13.10 | `make pnr-freq_fll` |
+| acq_decide (glj_acq_decide) | 1,672 | 4,081 | 41.0 % | 0 | +573 / +1,222 | +23.40 / +2.55 | 0 | 0 | 3.93 | `make pnr-acq_decide` |
 
 The units below were laid out with the earlier minimum port delays of 130 ps
-and before the changes of the RTL listed in the Known issues. Their figures
+and before the latest changes of the RTL. Their figures
 are not sign-off figures, their reports lack setup at BC and hold at WC, and
 `make pnr-report` fails on them until they are laid out again.
 
 | Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Port delays from | Hold repair after route | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| agc (glj_agc) | 4,329 | 10,268 | 42.2 % | 6 | +765 / 0 | +8 | 0 | 34.60 | ideal clock | no | `make pnr-agc` |
 | jump (glj_jump) | 3,729 | 9,053 | 41.2 % | 0 | +1,161 / 0 | +46 | 0 | 3.58 | ideal clock | no | `make pnr-jump` |
 | nco (glj_nco) | 5,760 | 14,197 | 40.6 % | 2 | +1,161 / 0 | +1.6 | 0 | 9.83 | register clock | yes, one pass | `make pnr-nco` |
-| ctrl_load (glj_ctrl_load) | 1,381 | 3,200 | 43.2 % | 6 | +579 / 0 | +36 | 0 | 14.40 | register clock | yes, none needed | `make pnr-ctrl_load` |
-| ctrl_acq (glj_ctrl_acq) | 1,501 | 3,570 | 42.1 % | 5 | +223 / 0 | +20 | 0 | 12.30 | register clock | yes, none needed | `make pnr-ctrl_acq` |
-| acq_decide (glj_acq_decide) | 1,691 | 4,081 | 41.4 % | 0 | +727 / 0 | +30 | 0 | 3.94 | ideal clock | no | `make pnr-acq_decide` |
-| interp_dll (glj_dll) | 1,063 | 2,615 | 40.7 % | 2 | +941 / 0 | +2 | 0 | 6.67 | register clock | yes, one pass | `make pnr-interp_dll` |
-| freq_fll (glj_fll) | 1,630 | 3,866 | 42.2 % | 4 | +848 / 0 | +5 | 0 | 13.10 | ideal clock | no | `make pnr-freq_fll` |
 | acq_corr (glj_acq_corr, 32 of 256 cells) | 2,576 | 6,452 | 39.9 % | 0 | +1,026 / 0 | +49 | 0 | 4.17 | ideal clock | no | `make pnr-acq_corr` |
 | interp_farrow (glj_interp_farrow, early point) | 3,417 | 8,358 | 40.9 % | 0 | +1,070 / 0 | +27 | 0 | 57.30 | ideal clock | yes, none needed | `make pnr-interp_farrow` |
 
@@ -294,23 +297,23 @@ the suite and are listed in `dv/known_failures.txt`.
   floorplan, −18 ps at both corners with an ideal clock and before any hold
   repair. The worst paths run from the APB address port straight into the
   read address of the register block's configuration table, where the 32 ps
-  minimum input delay meets the 50 ps hold of the register file. Setup is
-  met (build flow, section 5.3).
+  minimum input delay meets the 50 ps hold of the register file. In the
+  layout of ctrl_regs, after the clock tree and the hold repair, the same
+  paths meet hold by +46.7 ps at BC (`make pnr-ctrl_regs`). Setup is met
+  (build flow, section 5.3).
 - The glj_top netlist is not timed after a clock tree. Each unit is timed
   alone against port budgets, so the clock skew between units is not
   modelled (build flow, section 6.1).
 - The 2,604 ps target reaches ABC, but the flow's ABC script has no place
   for it, so the mapping is the same with and without it (build flow,
   section 5).
-- Only head, interp_halfband, acq_peaks, track and acq_energy are laid out
-  with the current port delays and pass the gate of `make pnr`. Every other
-  layout unit must be laid out again, because the port delays changed and
-  because the RTL of agc, ctrl_regs, ctrl_load, freq_input, freq_segment and
-  freq_finalise and of the logic of glj_acq, glj_interp and glj_freq outside
-  the layout units changed. ctrl_rec, ctrl_regs, freq_input, freq_segment
-  and freq_finalise have never been laid out. A run takes one to two and a
-  half hours on the shared machine and at most two run at once (build flow,
-  sections 6.3 and 6.4).
+- jump, nco, acq_corr and interp_farrow are not laid out with the current
+  port delays, and freq_input and freq_finalise (42,090 and 41,143 cells
+  after synthesis) have never been laid out, so `make pnr` fails on these
+  six units. A detailed route holds about 0.4 GB per 1,000 cells, so two
+  layouts at once must stay below about 50,000 cells together on the 24 GB
+  machine, and each of the two largest units needs a run of its own (build
+  flow, sections 6.3 and 6.4).
 - The limit of the timing-residual quotient, ±(4 − 2^-22), the limit of the
   track FLL error and the saturation of the FLL's correction and drift terms
   set no flag in the records, although the requirements ask for a flag on
