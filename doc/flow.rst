@@ -595,6 +595,11 @@ route (section 6.2). The layout units are listed below.
        ``glj_acq_decide``
      - ``CELLS = 32`` for the correlators, one eighth of the bank
 
+Every unit is placed at the core utilisation of 40 % of ``syn/config.mk``
+except ``ctrl_regs``, which is placed at 25 % (``PNR_UTIL_ctrl_regs`` in
+``syn/pnr.mk``). Its 3,614 port bits need more places on the die edge than
+the 2,960 that the pin placer finds at 40 %.
+
 A unit below 60,000 cells is laid out alone. Four units of the default build
 are larger and are laid out as their submodules, each below 60,000 cells, or
 as a slice. Their cell counts are listed in the following table, the whole
@@ -933,25 +938,108 @@ and its repair after detailed route took one pass. ``interp_halfband``
 reached no violation in 4 iterations and needed no repair after detailed
 route.
 
+The nine units laid out next with the same constraints ran two at a time,
+with the threads given in the following table. The times are the sums of
+the flow's elapsed times per step. The first detailed route of
+``freq_segment``, which was stopped, is not counted.
+
+.. list-table:: Run times of the second set of layouts with the constraints of section 5, min
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Threads
+     - Synthesis to clock tree
+     - Global route
+     - Detailed route, repair included
+     - Total
+   * - ``ctrl_load``
+     - 5,520
+     - 4
+     - 1.9
+     - 0.8
+     - 7.9
+     - 10.7
+   * - ``ctrl_rec``
+     - 29,242
+     - 4
+     - 6.3
+     - 5.3
+     - 44.7
+     - 56.5
+   * - ``ctrl_regs``
+     - 10,667
+     - 4
+     - 5.1
+     - 1.5
+     - 14.2
+     - 21.0
+   * - ``ctrl_acq``
+     - 6,924
+     - 3
+     - 2.2
+     - 1.3
+     - 24.2
+     - 27.8
+   * - ``agc``
+     - 27,867
+     - 5
+     - 5.6
+     - 3.0
+     - 17.9
+     - 26.6
+   * - ``interp_dll``
+     - 6,536
+     - 3
+     - 1.8
+     - 1.0
+     - 7.6
+     - 10.5
+   * - ``freq_segment``
+     - 32,312
+     - 4, detailed route 5
+     - 5.9
+     - 6.8
+     - 31.8
+     - 44.6
+   * - ``freq_fll``
+     - 8,495
+     - 3
+     - 2.0
+     - 1.2
+     - 6.8
+     - 10.2
+   * - ``acq_decide``
+     - 12,431
+     - 3
+     - 2.9
+     - 1.4
+     - 9.8
+     - 14.2
+
+Detailed route holds about 0.4 GB of memory per 1,000 cells of the unit.
+The first detailed route of ``freq_segment`` was stopped by the kernel for
+want of memory at about 13 GB, while the detailed route of ``ctrl_rec`` held
+11 GB beside it, and ``freq_segment`` was routed again from its global
+route beside smaller units. Two layouts at a time must stay below about
+50,000 cells together on the 24 GB machine, so ``freq_input`` and
+``freq_finalise``, of about 42,000 cells each, need a run of their own.
+
 6.4 Results
 -----------
 
 The figures of every unit laid out are printed by ``make pnr-report`` and
 kept in the layout tables of the README. The figures are taken with
 parasitics extracted from the routing and power at the WC corner with the
-default switching activity of the tool. Five units (``head``, ``acq_peaks``,
-``interp_halfband``, ``track`` and ``acq_energy``) are laid out with the
-constraints of section 5 and the RTL as it stands, and they pass every check
-of ``make pnr-report`` (table at the end of this section). The other units
-were laid out with the minimum port delays of 130 ps, some also with the
-port delays of the ideal clock or without the repair after detailed route.
-The RTL of ``agc`` and ``ctrl_load`` has changed since. Their reports lack
-setup at BC and hold at WC, so ``make pnr-report`` fails on them until they
-are laid out again. ``ctrl_rec``, ``ctrl_regs``,
-``freq_input``, ``freq_segment`` and ``freq_finalise`` have never finished a
-layout, because a unit of about 25,000 cells takes one to one and a half
-hours on the shared machine (section 6.3) and at most two layouts run at
-once.
+default switching activity of the tool. Fourteen units are laid out with
+the constraints of section 5 and the RTL as it stands, and they pass every
+check of ``make pnr-report`` (table at the end of this section). ``jump``,
+``nco``, ``acq_corr`` and ``interp_farrow`` were laid out with the minimum
+port delays of 130 ps, some also with the port delays of the ideal clock or
+without the repair after detailed route. Their reports lack setup at BC and
+hold at WC, so ``make pnr-report`` fails on them until they are laid out
+again. ``freq_input`` and ``freq_finalise`` have never been laid out, because
+each needs a run of its own (section 6.3).
 
 Three units with register files ended short of hold at BC without the repair
 after detailed route, and all three meet hold with it, each at a register-file input whose data comes from a
@@ -1001,73 +1089,103 @@ following table.
      - −8.92 after the route, +0.09 after one repair pass
 
 The layouts run with the constraints of section 5 are listed in the
-following table. All five meet the sign-off criteria of section 6 and pass
-``make pnr-<unit>``.
+following table. Each meets the sign-off criteria of section 6 and passes
+``make pnr-<unit>``, and its area, slacks, DRC count and power are given in
+the layout table of the README.
 
 .. list-table:: Layouts with the constraints of section 5
    :header-rows: 1
 
-   * - Figure
-     - ``make pnr-head``
-     - ``make pnr-acq_peaks``
-     - ``make pnr-interp_halfband``
-     - ``make pnr-track``
-     - ``make pnr-acq_energy``
-   * - Cells after synthesis / layout
+   * - Unit
+     - Cells after synthesis / layout
+     - Hold buffers in the clock tree, global route and repair after
+       detailed route
+     - Worst hold slack at BC after detailed route, before its repair, ps
+     - Repair passes after detailed route
+   * - ``head``
      - 8,726 / 9,693
-     - 3,347 / 3,410
-     - 31,491 / 30,648
-     - 9,887 / 11,364
-     - 10,467 / 10,556
-   * - Cell and macro area / core, µm²
-     - 1,411 / 3,252
-     - 479 / 1,150
-     - 4,277 / 10,604
-     - 2,937 / 6,925
-     - 2,024 / 4,981
-   * - Worst setup slack at WC / BC, ps
-     - +944.2 / +1,006.0
-     - +1,172.8 / +1,523.0
-     - +906.1 / +1,388.4
-     - +872 / +1,358
-     - +1,098 / +1,488
-   * - Worst hold slack at WC / BC, ps
-     - +9.12 / +1.78
-     - +12.92 / +9.77
-     - +26.72 / +1.25
-     - +13.26 / +2.06
-     - +30.54 / +2.16
-   * - Hold buffers in the clock tree, global route and repair after detailed
-       route
      - 22, 16, 20
-     - 0, 0, 0
-     - 87, 0, 0
-     - 455, 171, 28
-     - 8, 65, 65 (two passes)
-   * - Worst hold slack at BC after detailed route, before its repair, ps
      - −6.78
+     - 1
+   * - ``acq_peaks``
+     - 3,347 / 3,410
+     - 0, 0, 0
      - +9.77
+     - 0
+   * - ``interp_halfband``
+     - 31,491 / 30,648
+     - 87, 0, 0
      - +1.25
+     - 0
+   * - ``track``
+     - 9,887 / 11,364
+     - 455, 171, 28
      - −3.49
+     - 1
+   * - ``acq_energy``
+     - 10,467 / 10,556
+     - 8, 65, 65
      - −5.56
-   * - DRC violations, unrouted nets
-     - 0, 0
-     - 0, 0
-     - 0, 0
-     - 0, 0
-     - 0, 0
-   * - Total power at WC, mW
-     - 3.42
-     - 0.42
-     - 22.10
-     - 28.50
-     - 12.80
+     - 2
+   * - ``ctrl_load``
+     - 5,520 / 6,845
+     - 427, 0, 0
+     - +2.19
+     - 0
+   * - ``ctrl_rec``
+     - 29,242 / 28,775
+     - 9, 0, 3
+     - −2.22
+     - 1
+   * - ``ctrl_regs``
+     - 10,667 / 13,696
+     - 0, 0, 0
+     - +2.99
+     - 0
+   * - ``ctrl_acq``
+     - 6,924 / 8,839
+     - 1,307, 100, 55
+     - −5.40
+     - 2
+   * - ``agc``
+     - 27,867 / 28,698
+     - 101, 40, 0
+     - +1.48
+     - 0
+   * - ``interp_dll``
+     - 6,536 / 6,512
+     - 18, 0, 3
+     - −1.25
+     - 1
+   * - ``freq_segment``
+     - 32,312 / 35,092
+     - 1,227, 0, 109
+     - −3.90
+     - 1
+   * - ``freq_fll``
+     - 8,495 / 8,884
+     - 118, 0, 0
+     - +0.61
+     - 0
+   * - ``acq_decide``
+     - 12,431 / 12,429
+     - 0, 0, 0
+     - +2.55
+     - 0
 
 The worst hold path of ``head`` at BC runs from the input ``i_arm`` to the
 write data of its arm table (``fakeregfile_32x46``), which the load
 sequencer of ``glj_ctrl`` writes from its flops. With the input arriving
 32 ps after the clock at the reference register, the arm table's 50 ps hold
 and its own clock branch, it is met by +1.78 ps after the repair.
+
+The paths from the APB address into the read address of the register
+block's configuration table miss hold by 18 ps after the floorplan of
+``make synth``, with an ideal clock and no repair (section 5.3). In the
+layout of ``ctrl_regs`` they meet hold by +46.7 ps at BC with no hold
+buffer. The address arrives at the register file 221 ps after the clock
+edge, through the input buffer and the wire from the die edge, against a
+required 175 ps, the register file's clock branch plus its 50 ps hold.
 
 7. Common cells
 ===============
