@@ -938,7 +938,7 @@ and its repair after detailed route took one pass. ``interp_halfband``
 reached no violation in 4 iterations and needed no repair after detailed
 route.
 
-The nine units laid out next with the same constraints ran two at a time,
+The eleven units laid out next with the same constraints ran two at a time,
 with the threads given in the following table. The times are the sums of
 the flow's elapsed times per step. The first detailed route of
 ``freq_segment``, which was stopped, is not counted.
@@ -1016,6 +1016,20 @@ the flow's elapsed times per step. The first detailed route of
      - 1.4
      - 9.8
      - 14.2
+   * - ``jump``
+     - 25,861
+     - 4
+     - 4.7
+     - 3.4
+     - 27.2
+     - 35.4
+   * - ``acq_corr``
+     - 20,963
+     - 3
+     - 3.8
+     - 2.7
+     - 20.8
+     - 27.3
 
 Detailed route holds about 0.4 GB of memory per 1,000 cells of the unit.
 The first detailed route of ``freq_segment`` was stopped by the kernel for
@@ -1031,10 +1045,10 @@ route beside smaller units. Two layouts at a time must stay below about
 The figures of every unit laid out are printed by ``make pnr-report`` and
 kept in the layout tables of the README. The figures are taken with
 parasitics extracted from the routing and power at the WC corner with the
-default switching activity of the tool. Fourteen units are laid out with
+default switching activity of the tool. Sixteen units are laid out with
 the constraints of section 5 and the RTL as it stands, and they pass every
-check of ``make pnr-report`` (table at the end of this section). ``jump``,
-``nco``, ``acq_corr`` and ``interp_farrow`` were laid out with the minimum
+check of ``make pnr-report`` (table at the end of this section). ``nco`` and
+``interp_farrow`` were laid out with the minimum
 port delays of 130 ps, some also with the port delays of the ideal clock or
 without the repair after detailed route. Their reports lack setup at BC and
 hold at WC, so ``make pnr-report`` fails on them until they are laid out
@@ -1171,6 +1185,16 @@ the layout table of the README.
      - 12,431 / 12,429
      - 0, 0, 0
      - +2.55
+     - 0
+   * - ``jump``
+     - 25,861 / 25,826
+     - 3, 0, 0
+     - +4.86
+     - 0
+   * - ``acq_corr``
+     - 20,963 / 19,865
+     - 0, 0, 0
+     - +8.80
      - 0
 
 The worst hold path of ``head`` at BC runs from the input ``i_arm`` to the

@@ -18,7 +18,7 @@ SystemVerilog for the ASAP7 flow. After synthesis and floorplan
 These figures carry no wire delay, because the ASAP7 libraries have no
 wire-load models and the timing after floorplan uses pin capacitance alone,
 and they leave out every path from `i_rst_n`. No release version is named
-yet, because six layout units have not been laid out with the current RTL
+yet, because four layout units have not been laid out with the current RTL
 and port delays, and hold after floorplan is not met (Known issues).
 
 ## Block diagram
@@ -249,6 +249,8 @@ delays (build flow, section 6.1) and pass every check of the gate.
 | freq_segment (glj_freq_segment) | 7,245 | 17,176 | 42.2 % | 15 | +707 / +1,275 | +11.97 / +0.61 | 0 | 0 | 46.60 | `make pnr-freq_segment` |
 | freq_fll (glj_fll) | 1,609 | 3,866 | 41.6 % | 4 | +850 / +955 | +42.70 / +0.61 | 0 | 0 | 13.10 | `make pnr-freq_fll` |
 | acq_decide (glj_acq_decide) | 1,672 | 4,081 | 41.0 % | 0 | +573 / +1,222 | +23.40 / +2.55 | 0 | 0 | 3.93 | `make pnr-acq_decide` |
+| jump (glj_jump) | 3,706 | 9,063 | 40.9 % | 0 | +1,109 / +1,500 | +51.71 / +4.86 | 0 | 0 | 4.52 | `make pnr-jump` |
+| acq_corr (glj_acq_corr, 32 of 256 cells) | 2,576 | 6,452 | 39.9 % | 0 | +858 / +1,378 | +72.39 / +8.80 | 0 | 0 | 4.17 | `make pnr-acq_corr` |
 
 The units below were laid out with the earlier minimum port delays of 130 ps
 and before the latest changes of the RTL. Their figures
@@ -257,9 +259,7 @@ are not sign-off figures, their reports lack setup at BC and hold at WC, and
 
 | Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Port delays from | Hold repair after route | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| jump (glj_jump) | 3,729 | 9,053 | 41.2 % | 0 | +1,161 / 0 | +46 | 0 | 3.58 | ideal clock | no | `make pnr-jump` |
 | nco (glj_nco) | 5,760 | 14,197 | 40.6 % | 2 | +1,161 / 0 | +1.6 | 0 | 9.83 | register clock | yes, one pass | `make pnr-nco` |
-| acq_corr (glj_acq_corr, 32 of 256 cells) | 2,576 | 6,452 | 39.9 % | 0 | +1,026 / 0 | +49 | 0 | 4.17 | ideal clock | no | `make pnr-acq_corr` |
 | interp_farrow (glj_interp_farrow, early point) | 3,417 | 8,358 | 40.9 % | 0 | +1,070 / 0 | +27 | 0 | 57.30 | ideal clock | yes, none needed | `make pnr-interp_farrow` |
 
 ## Known issues
@@ -307,13 +307,13 @@ the suite and are listed in `dv/known_failures.txt`.
 - The 2,604 ps target reaches ABC, but the flow's ABC script has no place
   for it, so the mapping is the same with and without it (build flow,
   section 5).
-- jump, nco, acq_corr and interp_farrow are not laid out with the current
-  port delays, and freq_input and freq_finalise (42,090 and 41,143 cells
-  after synthesis) have never been laid out, so `make pnr` fails on these
-  six units. A detailed route holds about 0.4 GB per 1,000 cells, so two
-  layouts at once must stay below about 50,000 cells together on the 24 GB
-  machine, and each of the two largest units needs a run of its own (build
-  flow, sections 6.3 and 6.4).
+- nco and interp_farrow are not laid out with the current port delays, and
+  freq_input and freq_finalise (42,090 and 41,143 cells after synthesis) have
+  never been laid out, so `make pnr` fails on these four units. A detailed
+  route holds about 0.4 GB per 1,000 cells, so two layouts at once must stay
+  below about 50,000 cells together on the 24 GB machine, and each of the
+  two largest units needs a run of its own (build flow, sections 6.3 and
+  6.4).
 - The limit of the timing-residual quotient, ±(4 − 2^-22), the limit of the
   track FLL error and the saturation of the FLL's correction and drift terms
   set no flag in the records, although the requirements ask for a flag on
