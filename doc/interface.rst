@@ -618,7 +618,7 @@ zero at start. From segment j
 
 and r takes effect from the first chip of segment j + 2. The rate is held at
 zero in acquire and is saturated to ±2^-3 sample per chip, and I is clamped
-to the same range. In fixed point, with D in units of 2^-15, I is kept
+to the same range. A clamp of either is reported in the record (section 10). In fixed point, with D in units of 2^-15, I is kept
 exactly in units of 2^-44 sample per chip (its increment is DLL_KI · D), and
 r in units of 2^-24 is floor(I · 2^24) + floor(DLL_KP · D / 2^12). Flooring
 each increment of I instead would bias it towards negative rates. A new run
@@ -656,6 +656,8 @@ update with FLL_KP_TRACK and FLL_KI_TRACK takes effect from interval k + 2.
 In fixed point the updates are R = sat(R + floor(KI · err / 2^24)) and
 C = sat(C + floor(KP · err / 2^16) + R), where sat limits to a signed 32-bit
 value, and the track error is F_N (section 7.5) limited to ±(2^23 - 1).
+A saturation of R or C and the limit of F_N are reported in the record
+(section 10).
 With FLL_EN = 0 the correction stays zero. At sample level, the sample that
 evaluates the last chip of unit k + 1 still advances the NCO with the old
 correction, and the new correction advances it from the channel's next
@@ -692,7 +694,7 @@ The coherent timing residual is::
 
 The quotient is zero when sum_j \|P_j\|^2 is zero and is limited to
 ±(4 - 2^-22), so \|rho\| stays below 4 DISC_GAIN 2^-12 chips (4.28 chips at
-the reset gain).
+the reset gain). The limit is reported in the record (section 10).
 
 The record's code phase refers to the interval's middle. With m = floor(N/2),
 t_j the middle-chip time of segment j, c_m the code index of the middle chip
@@ -794,6 +796,10 @@ is taken as one. For a non-zero sum the level lies within 0.514 of
 interpolation and the scale. The step test and the attack use the rounded
 level. J is kept to 2^-16 of the gain unit, so its fraction carries from
 block to block, and is saturated to 18 integer bits (-2^17 to 2^17 - 2^-16).
+A loop block whose J is clamped there sets the channel's J-saturated flag,
+CH_AGC_GAIN[16], and raises the saturation cause (section 9.4). The flag
+reaches CH_AGC_GAIN with the block's g and stays set until the AGC is enabled
+again.
 AGC_BLOCK_LOG2 outside 7 to 10 is clamped to that range. The enable is seen
 through the channel's samples. A write of AGC_ENABLE is seen by the channel's
 samples transferred from the clock on which the write completes. The first
@@ -1067,9 +1073,10 @@ The channel bank is listed below.
      - CH_AGC_GAIN
      - RO
      - 0
-     - g of the channel's last block [15:0], two's complement. The first
-       enabled sample of a run sets it to zero, and it is kept while the AGC
-       is disabled
+     - g of the channel's last block [15:0], two's complement; J saturated
+       [16], set by a loop block whose J was clamped since the AGC was
+       enabled (section 8.1). The first enabled sample of a run sets both to
+       zero, and they are kept while the AGC is disabled
    * - 0x38
      - CH_AGC_COUNTS
      - RO
@@ -1163,7 +1170,8 @@ IRQ_STATUS bit clears the cause whether it is enabled or not; an event in the
 same cycle as the clear leaves it set. ``o_irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE is set.
 
 The saturation cause is raised by an AGC block whose saturated component
-count exceeds AGC_SAT_LIMIT (a fast-attack block).
+count exceeds AGC_SAT_LIMIT (a fast-attack block) and by a loop block whose
+J is clamped (section 8.1).
 
 The acquisition causes are raised by results of the channel's current run.
 Acquisition done is raised by a detection, capture aborted by every aborted
@@ -1251,9 +1259,19 @@ the lock decision and carries the old generation.
 
 The saturation bit of a track record is set when, in a segment of the
 interval, a chip value V (section 6.1), a derotated component (section 6.3)
-or a component of a correlation sum (section 6.4) was saturated. With 16-bit
-samples none of these is reached. The limit of the residual quotient
-(section 7.5) and the limit of F_N (section 7.4) do not set the bit.
+or a component of a correlation sum (section 6.4) was saturated, when a
+segment of the interval is marked by a clamped loop term, and when the
+interval's own F_N was limited (section 7.4) or its residual quotient was
+limited (section 7.5). With 16-bit samples V, the derotated components and
+the sums are never saturated. The loop terms are the DLL integrator I and
+rate r (section 7.3) and the FLL drift R and correction C (section 7.4). An
+update that clamps one of them marks the segment from whose first chip it
+takes effect: segment j + 2 for an update from segment j, the first segment
+of interval k + 2 for a track FLL update from interval k. A mark made in
+pull-in is kept on every later segment of pull-in and on the first segment
+of track, so the run's first track record carries it. A run that ends
+before track has no track record, and a clamp made in its pull-in is not
+reported.
 
 The code phase has a resolution of 2^-16 chip, and rho is computed to within
 2^-10 chip of its formula. The record's phi_rec lies within 2^-10 + 2^-16

@@ -499,6 +499,7 @@ module glj_ctrl
     mode_wr_r.entry.gen   <= i_lock.gen;
     mode_wr_r.entry.kind  <= UNIT_SEGMENT;
     mode_wr_r.entry.unit  <= i_lock.seg_unit;
+    mode_wr_r.entry.sat   <= 1'b0;
     mode_wr_r.entry.value <= TABLE_VALUE_W'(LOOP_TRACK);
 
     track_note_r.ch       <= i_lock.ch;

@@ -218,6 +218,8 @@ package glj_pkg;
     logic [GEN_W-1:0] gen;
     glj_unit_kind_e kind;
     logic [UNIT_W-1:0] unit;
+    // A loop term of this update was clamped (interface section 10)
+    logic sat;
     logic [TABLE_VALUE_W-1:0] value;
   } glj_table_entry_t;
 
@@ -511,6 +513,8 @@ package glj_pkg;
     logic valid;
     logic [CH_W-1:0] ch;
     logic signed [GAIN_W-1:0] gain;
+    // J clamped in a loop block since the AGC was enabled (interface 8.1)
+    logic integrator_sat;
   } glj_gain_wr_t;
 
 endpackage
