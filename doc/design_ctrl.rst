@@ -448,9 +448,10 @@ jump engine free.
    * - Command accepted to arm held at the head
      - L + 6, and at least 15
 
-The interface places the arm at most the jump latency plus 6 clocks after
-the command, under 70 clocks, so the jump engine must respond within 64
-clocks. The assertion ``a_latency`` of ``glj_jump`` checks that limit on
+With no search running and no start queued, the interface places the arm
+at most the jump latency plus 6 clocks after the command, under 70 clocks
+(interface specification, section 5.3), so the jump engine must respond
+within 64 clocks. The assertion ``a_latency`` of ``glj_jump`` checks that limit on
 every jump. Queued commands of other channels add their own load times.
 
 2.5 Acquisition

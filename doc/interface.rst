@@ -29,8 +29,8 @@ sample index is zero and every register holds its reset value.
 The block can be reset alone, without the sample source, the channelizer or
 the record consumer. A record whose first words have left ``m_axis_rec`` when
 ``i_rst_n`` falls is cut without TLAST, and the next word presented is the
-first word of a new record. An APB access whose setup clock fell in reset,
-with PSEL, PENABLE, PWRITE, PADDR and PWDATA held through and after the reset,
+first word of a new record. An APB access that the master holds through a
+reset that began on its setup, access or wait clock, with PSEL, PENABLE, PWRITE, PADDR and PWDATA held through and after the reset,
 is answered on its first access clock after reset with PREADY high, PSLVERR
 high and, for a read, PRDATA zero. It has no effect. This holds for reads and
 writes to every address. An access set up on the first clock after reset is
@@ -1191,8 +1191,10 @@ presented within a bound counted from the event that completes it, with every
 channel running and even with the record FIFO full at that event. The bound is
 600 clocks from the sample n_c that evaluates the last chip of the interval for
 a track record, 410 clocks from the sample n_c for a track or lock-lost event,
-and 140 clocks from the start sample or the APB clock of the STOP for a started
-or stopped event.
+and 140 clocks for a started, start-refused or stopped event, counted from the
+start sample, the sample that refuses the start (section 5.3) or the APB clock of the
+STOP. No bound is given for an acquisition record, because its search can
+wait behind the searches of other channels (section 11.1).
 
 .. list-table:: Track record, word 0
    :header-rows: 1
