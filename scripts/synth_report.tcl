@@ -157,8 +157,9 @@ puts $channel [format "Total cells %d, flops %d, macros %d, worst slack %.0f ps"
 # ============================================================================
 
 # Setup and hold at both corners, with the clock still ideal before clock
-# tree synthesis and without hold repair. A negative slack fails the report
-# after it is written.
+# tree synthesis and without hold repair. Hold is signed off on the layout
+# after the clock tree and hold repair, so only a negative setup slack fails
+# the report, after it is written.
 puts $channel ""
 set misses {}
 foreach corner { WC BC } {
@@ -169,6 +170,11 @@ foreach corner { WC BC } {
       error "synth_report: no $check path at corner $corner"
     }
     set slack [sta::time_sta_ui [[lindex $path_ends 0] slack]]
+    if { $check == "hold" } {
+      puts $channel [format "Worst %s slack at %s %.2f ps (ideal clock, before repair, not gated)" \
+        $check $corner $slack]
+      continue
+    }
     puts $channel [format "Worst %s slack at %s %.2f ps (ideal clock)" $check $corner $slack]
     if { $slack < 0 } {
       lappend misses [format "%s %.2f ps at %s" $check $slack $corner]
