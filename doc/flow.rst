@@ -75,8 +75,8 @@ The targets and their pass criteria are listed in the following table.
    * - ``make synth``
      - OpenROAD flow, ASAP7
      - Synthesis and floorplan finish for each build, ABC gets the clock
-       period, and no path but those from ``i_rst_n`` has negative setup or
-       hold slack at WC or BC after floorplan
+       period, and no path but those from ``i_rst_n`` has negative setup
+       slack at WC or BC after floorplan. Hold is reported, not gated
    * - ``make gls``
      - Verilator 5.052 on the netlists of ``make synth``
      - ``top_full_load`` passes on the synthesized netlist of each build
@@ -272,10 +272,12 @@ setup slack of paths ending in and starting from the unit. It ends with the
 worst setup and hold slack at WC and at BC. Paths from ``i_rst_n`` are left
 out because the reset is not buffered before placement. ``make synth-<build>``
 fails when the clock period file of the synth step holds no number, when the
-report cannot be written, and when any of the four slacks is negative. The
-report is printed in each case. No hold repair runs before the clock tree,
-so hold at this stage is that of the ideal clock with the port delays of the
-table above.
+report cannot be written, and when the setup slack at either corner is
+negative. The report is printed in each case. No hold repair runs before the
+clock tree, so hold at this stage is that of the ideal clock with the port
+delays of the table above. It is reported without failing the run, because
+hold is signed off on the layout after the clock tree and hold repair
+(section 6), where ``make pnr`` fails on negative hold slack.
 
 5.1 Netlist simulation
 ----------------------

@@ -657,7 +657,7 @@ In fixed point the updates are R = sat(R + floor(KI · err / 2^24)) and
 C = sat(C + floor(KP · err / 2^16) + R), where sat limits to a signed 32-bit
 value, and the track error is F_N (section 7.5) limited to ±(2^23 - 1).
 A saturation of R or C and the limit of F_N are reported in the record
-(section 10).
+(section 10). F_N is limited, and the limit reported, in either build.
 With FLL_EN = 0 the correction stays zero. At sample level, the sample that
 evaluates the last chip of unit k + 1 still advances the NCO with the old
 correction, and the new correction advances it from the channel's next
@@ -693,7 +693,7 @@ The coherent timing residual is::
    rho = DISC_GAIN · 2^-12 · sum_j Re{(L_j - E_j) conj(P_j)} / sum_j |P_j|^2   chips.
 
 The quotient is zero when sum_j \|P_j\|^2 is zero and is limited to
-±(4 - 2^-22), so \|rho\| stays below 4 DISC_GAIN 2^-12 chips (4.28 chips at
+±(4 - 2^-22) when its magnitude is 4 or more, so \|rho\| stays below 4 DISC_GAIN 2^-12 chips (4.28 chips at
 the reset gain). The limit is reported in the record (section 10).
 
 The record's code phase refers to the interval's middle. With m = floor(N/2),
