@@ -46,6 +46,10 @@ module glj_fll
     return FREQ_W'(value);
   endfunction
 
+  function automatic logic saturates(logic signed [SUM_W_WIDE-1:0] value);
+    return (value > CORRECTION_MAX) || (value < CORRECTION_MIN);
+  endfunction
+
   // ==========================================================================
   // Request choice
   // ==========================================================================
@@ -159,16 +163,23 @@ module glj_fll
   logic signed [    FREQ_W-1:0] drift_old;
   logic signed [    FREQ_W-1:0] drift_new_r;
   logic signed [    FREQ_W-1:0] drift_new_hold_r;
+  logic signed [SUM_W_WIDE-1:0] drift_sum;
+  logic                         drift_sat_r;
+  logic                         drift_sat_hold_r;
   logic signed [    FREQ_W-1:0] correction_old_r;
   logic signed [    FREQ_W-1:0] correction_old_hold_r;
   logic signed [SUM_W_WIDE-1:0] correction_partial_r;
+  logic signed [SUM_W_WIDE-1:0] correction_sum;
   logic        [    FREQ_W-1:0] correction_new;
+  logic                         update_sat;
 
   assign ki_term   = KI_TERM_W'($signed(ki_prod) >>> FLL_KI_SHIFT);
   assign drift_old = request_r[2].clear ? '0 : state_read_r.drift;
+  assign drift_sum = SUM_W_WIDE'(drift_old) + SUM_W_WIDE'(ki_term);
 
   always_ff @(posedge i_clk) begin
-    drift_new_r      <= saturate(SUM_W_WIDE'(drift_old) + SUM_W_WIDE'(ki_term));
+    drift_new_r      <= saturate(drift_sum);
+    drift_sat_r      <= saturates(drift_sum);
     kp_term_r        <= KP_TERM_W'($signed(kp_prod) >>> FLL_KP_SHIFT);
     correction_old_r <= request_r[2].clear ? '0 : state_read_r.correction;
   end
@@ -176,10 +187,13 @@ module glj_fll
   always_ff @(posedge i_clk) begin
     correction_partial_r  <= SUM_W_WIDE'(correction_old_r) + SUM_W_WIDE'(kp_term_r);
     drift_new_hold_r      <= drift_new_r;
+    drift_sat_hold_r      <= drift_sat_r;
     correction_old_hold_r <= correction_old_r;
   end
 
-  assign correction_new = saturate(correction_partial_r + SUM_W_WIDE'(drift_new_hold_r));
+  assign correction_sum = correction_partial_r + SUM_W_WIDE'(drift_new_hold_r);
+  assign correction_new = saturate(correction_sum);
+  assign update_sat     = drift_sat_hold_r || saturates(correction_sum);
 
   assign state_write = valid_r[STAGES-1];
   assign state_write_addr = CH_ADDR_W'(request_r[STAGES-1].ch);
@@ -254,6 +268,7 @@ module glj_fll
     write_entry_r.gen   <= request_r[STAGES-1].gen;
     write_entry_r.kind  <= request_r[STAGES-1].kind;
     write_entry_r.unit  <= request_r[STAGES-1].unit;
+    write_entry_r.sat   <= update_sat;
     write_entry_r.value <= correction_new;
   end
 
