@@ -130,7 +130,7 @@ module glj_fin_record
   assign load_front.id.interval_unit = i_entry.interval_unit;
   assign load_front.id.segments      = i_entry.segments;
   assign load_front.id.ref_index     = i_entry.t_mid[SEG_TIME_W-1:SEG_TIME_FRAC_W];
-  assign load_front.id.sat           = i_entry.sat;
+  assign load_front.id.sat           = i_entry.sat || (ratio_saturates_r && !ratio_zero_r);
   assign load_front.id.code_lock     = i_entry.code_lock;
   assign load_front.c_mid            = i_entry.c_mid;
   assign load_front.base             = base_r;
@@ -357,7 +357,7 @@ module glj_fin_record
       interval_r.freq          <= result_back.slope.freq;
       interval_r.code_phase    <= code_phase_r;
       interval_r.prompt_mag    <= result_back.mean_mag;
-      interval_r.sat           <= result_back.id.sat;
+      interval_r.sat           <= result_back.id.sat || result_back.slope.err_limited;
       interval_r.code_lock     <= result_back.id.code_lock;
       interval_r.freq_lock     <= result_back.slope.freq_lock;
     end

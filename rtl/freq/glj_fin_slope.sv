@@ -318,15 +318,20 @@ module glj_fin_slope
     return HALF_W'(value);
   endfunction
 
+  // The error is limited symmetrically, so -2^23 is limited as well
+  localparam logic signed [REC_FREQ_W-1:0] ERR_LIMIT = REC_FREQ_W'({1'b0, {(FLL_ERR_W - 1) {1'b1}}});
+
   function automatic logic signed [FLL_ERR_W-1:0] clamp_err(logic signed [REC_FREQ_W-1:0] value);
-    logic signed [REC_FREQ_W-1:0] limit;
-    limit = REC_FREQ_W'({1'b0, {(FLL_ERR_W - 1) {1'b1}}});
-    if (value > limit) begin
-      return FLL_ERR_W'(limit);
-    end else if (value < -limit - 1) begin
-      return FLL_ERR_W'(-limit - 1);
+    if (value > ERR_LIMIT) begin
+      return FLL_ERR_W'(ERR_LIMIT);
+    end else if (value < -ERR_LIMIT) begin
+      return FLL_ERR_W'(-ERR_LIMIT);
     end
     return FLL_ERR_W'(value);
+  endfunction
+
+  function automatic logic err_limited(logic signed [REC_FREQ_W-1:0] value);
+    return (value > ERR_LIMIT) || (value < -ERR_LIMIT);
   endfunction
 
   logic signed [    HALF_W-1:0] fine_half_r;
@@ -334,6 +339,7 @@ module glj_fin_slope
   logic signed [REC_FREQ_W-1:0] nco_err_r;
   logic signed [REC_FREQ_W-1:0] nco_err_abs_r;
   logic signed [ FLL_ERR_W-1:0] fll_err_r       [ ST_OUT:ST_BASE];
+  logic                         err_limited_r   [ ST_OUT:ST_BASE];
   logic        [    FREQ_W-1:0] correction_force_r;
   logic        [    FREQ_W-1:0] base_freq_r;
   logic                         freq_lock_r     [ ST_OUT:ST_FREQ];
@@ -352,8 +358,10 @@ module glj_fin_slope
     nco_err_abs_r <= nco_err_r[REC_FREQ_W-1] ? -nco_err_r : nco_err_r;
     correction_force_r <= tag_r[ST_LIMIT].first_interval ? i_correction : i_correction_prev;
     fll_err_r[ST_BASE] <= clamp_err(nco_err_r);
+    err_limited_r[ST_BASE] <= err_limited(nco_err_r);
     for (int stage = ST_BASE + 1; stage <= ST_OUT; stage++) begin
-      fll_err_r[stage] <= fll_err_r[stage-1];
+      fll_err_r[stage]     <= fll_err_r[stage-1];
+      err_limited_r[stage] <= err_limited_r[stage-1];
     end
 
     base_freq_r <= cfg_r.nco_freq + (FLL_EN ? correction_force_r : '0);
@@ -419,12 +427,13 @@ module glj_fin_slope
   assign o_freq_lock_ch    = tag_r[ST_OUT].ch;
   assign o_freq_lock       = freq_lock_r[ST_OUT];
 
-  assign o_slope_write     = valid_r[ST_OUT];
-  assign o_slope_ch        = tag_r[ST_OUT].ch;
-  assign o_slope.freq      = freq_r;
-  assign o_slope.freq_lock = freq_lock_r[ST_OUT];
-  assign o_slope.period    = period_r[ST_OUT];
-  assign o_slope_tag       = tag_r[ST_OUT];
+  assign o_slope_write       = valid_r[ST_OUT];
+  assign o_slope_ch          = tag_r[ST_OUT].ch;
+  assign o_slope.freq        = freq_r;
+  assign o_slope.freq_lock   = freq_lock_r[ST_OUT];
+  assign o_slope.err_limited = err_limited_r[ST_OUT];
+  assign o_slope.period      = period_r[ST_OUT];
+  assign o_slope_tag         = tag_r[ST_OUT];
 
   logic unused_cfg;
   assign unused_cfg = ^{i_loop_cfg.interval_n, i_loop_cfg.dll_kp, i_loop_cfg.dll_ki,

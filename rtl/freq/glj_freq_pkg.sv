@@ -187,6 +187,7 @@ package glj_freq_pkg;
   typedef struct packed {
     logic [REC_FREQ_W-1:0] freq;
     logic freq_lock;
+    logic err_limited;
     logic [CHIP_W-1:0] period;
   } glj_fin_slope_t;
 

@@ -15,6 +15,10 @@ package glj_freq_model_pkg;
   localparam real FINE_PER_NCO = 256.0;
   localparam real CORRECTION_LIMIT = 2147483647.0;
   localparam int FLL_ERR_LIMIT = 8388607;
+  localparam real RATIO_LIMIT = 4.0;
+  localparam real RATIO_STEP = 1.0 / 4194304.0;
+  // Quotients this close to the limit may or may not be limited
+  localparam real RATIO_MARGIN = 1.0 / 2097152.0;
 
   // Angle error allowed for the block, in 16-bit turn LSB
   localparam real ANGLE_TOL_LSB = 2.0;
@@ -251,6 +255,8 @@ package glj_freq_model_pkg;
     bit fll_valid;
     real fll_value;
     real fll_tol;
+    bit fll_sat;
+    bit fll_sat_known;
     real phi;
     real phi_tol;
   endclass
@@ -273,6 +279,12 @@ package glj_freq_model_pkg;
     bit fll_valid;
     real fll_value;
     real fll_tol;
+    bit fll_sat;
+    bit fll_sat_known;
+    bit sat_known;
+    // Interval's own limits, 7.4 and 7.5
+    bit err_limited;
+    bit ratio_limited;
     // Regression residual alone, NCO units
     real residual;
     real residual_tol;
@@ -304,6 +316,9 @@ package glj_freq_model_pkg;
     real correction_prev;
     real correction_prev_tol;
     bit hold;
+    // Saturation of the last filter step, and whether the tolerances decide it
+    bit fll_sat;
+    bit fll_sat_known;
 
     // Unit 0 starts a run unless unit 65535 came before it
     bit unit_wraps;
@@ -355,14 +370,28 @@ package glj_freq_model_pkg;
       hold = 1'b1;
     endfunction
 
+    function bit beyond_limit(real value, real tol);
+      return (value + tol > CORRECTION_LIMIT) || (value - tol < -CORRECTION_LIMIT - 1.0);
+    endfunction
+
+    function bit near_limit(real value, real tol);
+      return beyond_limit(value, tol) && !beyond_limit(value, -tol);
+    endfunction
+
     // Second-order filter step of 7.4. The tolerances grow with the error bound.
     function void fll_update(real err, real err_tol, real kp, real ki);
+      real drift_sum;
+      real correction_sum;
       correction_prev = correction;
       correction_prev_tol = correction_tol;
-      drift = saturate_correction(drift + floor_div(ki * err, 16777216.0));
+      drift_sum = drift + floor_div(ki * err, 16777216.0);
       drift_tol = drift_tol + ki * err_tol / 16777216.0 + ((err_tol > 0.0) ? 1.0 : 0.0);
-      correction = saturate_correction(correction + floor_div(kp * err, 65536.0) + drift);
+      drift = saturate_correction(drift_sum);
+      correction_sum = correction + floor_div(kp * err, 65536.0) + drift;
       correction_tol = correction_tol + kp * err_tol / 65536.0 + ((err_tol > 0.0) ? 1.0 : 0.0) + drift_tol;
+      correction = saturate_correction(correction_sum);
+      fll_sat = beyond_limit(drift_sum, 0.0) || beyond_limit(correction_sum, 0.0);
+      fll_sat_known = !near_limit(drift_sum, drift_tol) && !near_limit(correction_sum, correction_tol);
     endfunction
 
     function SegmentExpect segment(glj_seg_result_t seg, output IntervalExpect interval);
@@ -457,6 +486,8 @@ package glj_freq_model_pkg;
         expect_seg.fll_valid = 1'b1;
         expect_seg.fll_value = correction;
         expect_seg.fll_tol   = correction_tol;
+        expect_seg.fll_sat   = fll_sat;
+        expect_seg.fll_sat_known = fll_sat_known;
       end
 
       // Interval sums
@@ -512,6 +543,7 @@ package glj_freq_model_pkg;
       real correction_force_tol;
       real err;
       real err_tol;
+      real ratio;
 
       result = new();
       n = phis.size();
@@ -555,7 +587,12 @@ package glj_freq_model_pkg;
         correction_force_tol = 0.0;
       end
 
-      rho = (power_sum > 0.0) ? cfg.disc_gain / 4096.0 * cross_sum / power_sum : 0.0;
+      ratio = (power_sum > 0.0) ? cross_sum / power_sum : 0.0;
+      result.ratio_limited = (abs_real(ratio) >= RATIO_LIMIT);
+      if (result.ratio_limited) begin
+        ratio = (ratio < 0.0) ? -RATIO_LIMIT + RATIO_STEP : RATIO_LIMIT - RATIO_STEP;
+      end
+      rho = cfg.disc_gain / 4096.0 * ratio;
       // Times relative to the first segment plus its own fraction
       begin
         real first_fraction;
@@ -578,19 +615,32 @@ package glj_freq_model_pkg;
       result.code_phase = phase;
       result.period = period;
       result.prompt_mag = mag_sum / real'(n);
-      result.sat = sat_any;
       result.code_lock = (lock_count > 0);
       result.residual = residual;
       result.residual_tol = residual_tol;
       intervals_in_run++;
 
-      // Track FLL on the rounded residual, clamped to the error operand
+      // Track FLL on the rounded residual. The lock flag takes it whole and
+      // the filter limited to the error operand.
       err = $floor(residual + 0.5);
-      err = (err > FLL_ERR_LIMIT) ? FLL_ERR_LIMIT : err;
-      err = (err < -FLL_ERR_LIMIT - 1) ? -FLL_ERR_LIMIT - 1 : err;
       err_tol = $ceil(residual_tol) + 1.0;
       result.freq_lock = (abs_real(err) < cfg.freq_lock_threshold);
       result.freq_lock_known = (abs_real(abs_real(err) - cfg.freq_lock_threshold) > err_tol);
+      result.err_limited = (abs_real(err) > FLL_ERR_LIMIT);
+      err = (err > FLL_ERR_LIMIT) ? FLL_ERR_LIMIT : err;
+      err = (err < -FLL_ERR_LIMIT) ? -FLL_ERR_LIMIT : err;
+
+      // Saturation bit, decided unless a limit lies within the tolerance
+      result.sat = sat_any || result.err_limited || result.ratio_limited;
+      begin
+        bit err_known;
+        bit ratio_known;
+        err_known = (abs_real(abs_real($floor(residual + 0.5)) - FLL_ERR_LIMIT - 0.5) > err_tol);
+        ratio_known = (power_sum == 0.0) ||
+            (abs_real(abs_real(cross_sum / power_sum) - RATIO_LIMIT) > RATIO_MARGIN);
+        result.sat_known = sat_any || (err_known && ratio_known) ||
+            (err_known && result.err_limited) || (ratio_known && result.ratio_limited);
+      end
       freq_lock = result.freq_lock;
       freq_lock_known = result.freq_lock_known;
       result.fll_valid = 1'b0;
@@ -599,6 +649,8 @@ package glj_freq_model_pkg;
         result.fll_valid = 1'b1;
         result.fll_value = correction;
         result.fll_tol   = correction_tol;
+        result.fll_sat   = fll_sat;
+        result.fll_sat_known = fll_sat_known;
       end
       return result;
     endfunction

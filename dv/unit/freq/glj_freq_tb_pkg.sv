@@ -24,6 +24,7 @@ package glj_freq_tb_pkg;
     bit stale_drops;
     bit reset_mid;
     bit unit_wrap;
+    bit limits;
     int lock_track;
 
     function new(string name);
@@ -36,6 +37,7 @@ package glj_freq_tb_pkg;
       stale_drops = 1'b0;
       reset_mid = 1'b0;
       unit_wrap = 1'b0;
+      limits = 1'b0;
       lock_track = 32;
     endfunction
   endclass
@@ -98,6 +100,9 @@ package glj_freq_tb_pkg;
     // Start track with both unit counts just below their wrap
     bit unit_wrap;
     bit in_track;
+    // Prompt radius against early and late, and segments flagged saturated
+    real prompt_scale;
+    int sat_percent;
 
     // Run progress
     int seg_unit;
@@ -115,7 +120,35 @@ package glj_freq_tb_pkg;
       gen = 0;
       step = 0;
       unit_wrap = 1'b0;
+      prompt_scale = 1.0;
+      sat_percent = 3;
       seed_normal = int'($urandom());
+    endfunction
+
+    // Channels that reach the interval limits of 7.4 and 7.5: a frequency
+    // ramp through one turn per segment either way, a prompt small against
+    // L - E either way, and a plain channel
+    function void limit_role(int role);
+      fast_slope = 1'b0;
+      sat_percent = 0;
+      case (role)
+        0, 1: begin
+          slope_milli_lsb = (role == 0) ? 6_553_600 : -6_553_600;
+          curvature_micro = (role == 0) ? 655_360_000 : -655_360_000;
+        end
+        2, 3: begin
+          prompt_scale = 1.0 / 64.0;
+          early_milli = (role == 2) ? 400 : 900;
+          late_milli = (role == 2) ? 900 : 400;
+          slope_milli_lsb = 1_000_000;
+          curvature_micro = 0;
+        end
+        default: begin
+          early_milli = 600;
+          late_milli = 700;
+          curvature_micro = 0;
+        end
+      endcase
     endfunction
 
     function void post_randomize();
@@ -243,8 +276,8 @@ package glj_freq_tb_pkg;
       seg.mid_chip = CHIP_W'(longint'((real'(start_chip % 33554431) + 128.0 + 256.0 *
                                        real'(step)) - period * $floor(
           (real'(start_chip % 33554431) + 128.0 + 256.0 * real'(step)) / period)));
-      seg.sat = ($urandom_range(0, 99) < 3);
-      seg.prompt = vector(radius, turns, sigma);
+      seg.sat = ($urandom_range(0, 99) < sat_percent);
+      seg.prompt = vector(radius * prompt_scale, turns, sigma * prompt_scale);
       seg.early = vector(radius * real'(early_milli) / 1000.0, turns, sigma);
       seg.late = vector(radius * real'(late_milli) / 1000.0, turns, sigma);
 

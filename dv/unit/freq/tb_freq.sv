@@ -103,6 +103,8 @@ module tb_freq #(
     int unit;
     real value;
     real tol;
+    bit sat;
+    bit sat_known;
     longint push_time;
     int budget;
   endclass
@@ -138,6 +140,11 @@ module tb_freq #(
   longint          result_times         [           $];
   int              intervals_checked;
   int              fll_checked;
+  int              fll_sat_checked;
+  int              sat_checked;
+  int              err_limited_seen;
+  int              ratio_limited_seen;
+  int              unlimited_seen;
   int              stale_runs;
   real             worst_freq_error;
   real             worst_residual_error;
@@ -276,6 +283,16 @@ module tb_freq #(
               item.kind,
               item.unit
               ));
+          if (item.sat_known) begin
+            fll_sat_checked++;
+            result.check(fll_wr.entry.sat == item.sat, $sformatf(
+                         "FLL ch %0d unit %0d saturation %0b, expected %0b",
+                         fll_wr.ch,
+                         fll_wr.entry.unit,
+                         fll_wr.entry.sat,
+                         item.sat
+                         ));
+          end
           if (fll_wr.entry.kind == UNIT_SEGMENT) begin
             pullin_correction[fll_wr.ch] = real'($signed(fll_wr.entry.value));
           end else begin
@@ -411,15 +428,23 @@ module tb_freq #(
                        interval.prompt_mag,
                        expect_interval.prompt_mag
                        ));
-          result.check(
-              interval.sat == expect_interval.sat &&
-                           interval.code_lock == expect_interval.code_lock,
-              $sformatf(
-              "interval ch %0d flags sat %0b lock %0b",
-              interval.ch,
-              interval.sat,
-              interval.code_lock
-              ));
+          result.check(interval.code_lock == expect_interval.code_lock, $sformatf(
+                       "interval ch %0d code lock %0b", interval.ch, interval.code_lock));
+          if (expect_interval.sat_known) begin
+            sat_checked++;
+            result.check(interval.sat == expect_interval.sat, $sformatf(
+                         "interval ch %0d unit %0d saturation %0b, expected %0b (F_N limited %0b, quotient limited %0b)",
+                         interval.ch,
+                         interval.interval_unit,
+                         interval.sat,
+                         expect_interval.sat,
+                         expect_interval.err_limited,
+                         expect_interval.ratio_limited
+                         ));
+            if (expect_interval.err_limited) err_limited_seen++;
+            if (expect_interval.ratio_limited) ratio_limited_seen++;
+            if (!expect_interval.sat) unlimited_seen++;
+          end
           if (expect_interval.freq_lock_known) begin
             result.check(interval.freq_lock == expect_interval.freq_lock, $sformatf(
                          "interval ch %0d FLL lock flag %0b", interval.ch, interval.freq_lock));
@@ -573,6 +598,8 @@ module tb_freq #(
       fll_item.unit = expect_seg.seg_unit;
       fll_item.value = expect_seg.fll_value;
       fll_item.tol = expect_seg.fll_tol;
+      fll_item.sat = expect_seg.fll_sat;
+      fll_item.sat_known = expect_seg.fll_sat_known;
       fll_item.push_time = cycle;
       fll_item.budget = SEG_BUDGET;
       fll_queue[ch].push_back(fll_item);
@@ -591,6 +618,8 @@ module tb_freq #(
         fll_item.unit = expect_interval.interval_unit;
         fll_item.value = expect_interval.fll_value;
         fll_item.tol = expect_interval.fll_tol;
+        fll_item.sat = expect_interval.fll_sat;
+        fll_item.sat_known = expect_interval.fll_sat_known;
         fll_item.push_time = cycle;
         fll_item.budget = SEG_BUDGET;
         fll_queue[ch].push_back(fll_item);
@@ -709,6 +738,12 @@ module tb_freq #(
         pick.intervals  = 6;
         pick.seg_period = 1200;
       end
+      "freq_limits": begin
+        pick.channels = 8;
+        pick.intervals = 16;
+        pick.exact_angles = 1'b1;
+        pick.limits = 1'b1;
+      end
       default: pick = null;
     endcase
     return pick;
@@ -738,6 +773,7 @@ module tb_freq #(
       "freq_short": return 1;
       "freq_stale": return 10;
       "freq_fll_off": return 2;
+      "freq_limits": return 7;
       default: return 150;
     endcase
   endfunction
@@ -764,6 +800,11 @@ module tb_freq #(
     max_interval_latency = 0;
     intervals_checked = 0;
     fll_checked = 0;
+    fll_sat_checked = 0;
+    sat_checked = 0;
+    err_limited_seen = 0;
+    ratio_limited_seen = 0;
+    unlimited_seen = 0;
     stale_runs = 0;
     worst_freq_error = 0.0;
     worst_residual_error = 0.0;
@@ -800,6 +841,7 @@ module tb_freq #(
         end
         sources[ch].gen = int'(gen[ch]);
         sources[ch].unit_wrap = picked.unit_wrap;
+        if (picked.limits) sources[ch].limit_role(ch % 5);
         intervals_seen[ch] = 0;
         models[ch] = new(loop, ch);
         models[ch].period = sources[ch].period;
@@ -871,6 +913,15 @@ module tb_freq #(
       result.check(fll_checked > 0, "no FLL entries checked");
     end
     result.check(disc_exact_checked > 0, "no discriminator checked against its magnitudes");
+    result.check(sat_checked > 0, "no saturation bit checked");
+    if (FLL_EN) begin
+      result.check(fll_sat_checked > 0, "no FLL saturation flag checked");
+    end
+    if (scenario.limits) begin
+      result.check(err_limited_seen >= 4 && ratio_limited_seen >= 4 && unlimited_seen >= 4,
+                   $sformatf("limits: F_N limited %0d, quotient limited %0d, neither %0d",
+                             err_limited_seen, ratio_limited_seen, unlimited_seen));
+    end
     if (scenario.reset_mid) begin
       result.check(was_in_reset, "reset in mid-traffic not exercised");
     end
@@ -910,8 +961,9 @@ module tb_freq #(
       end
     end
     $display(
-        "%s: seed %0d, %0d intervals, %0d FLL entries, latency disc %0d segment FLL %0d track FLL %0d interval %0d, result spacing %.2f, worst freq %.2f LSB, worst residual %.2f LSB, worst code phase %.6f chip",
-        name, seed, intervals_checked, fll_checked, max_disc_latency, max_fll_latency,
+        "%s: seed %0d, %0d intervals (saturation bit %0d, F_N limited %0d, quotient limited %0d), %0d FLL entries, latency disc %0d segment FLL %0d track FLL %0d interval %0d, result spacing %.2f, worst freq %.2f LSB, worst residual %.2f LSB, worst code phase %.6f chip",
+        name, seed, intervals_checked, sat_checked, err_limited_seen, ratio_limited_seen,
+        fll_checked, max_disc_latency, max_fll_latency,
         max_track_fll_latency, max_interval_latency, worst_result_spacing, worst_freq_error,
         worst_residual_error, worst_phase_error);
     result.finish(100);

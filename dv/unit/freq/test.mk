@@ -15,7 +15,8 @@ freq_cordic_SEED := 51
 # Segment path and interval finalisation
 # ============================================================================
 
-TESTS += freq_exact freq_noise freq_short freq_stale freq_reset freq_wrap freq_fll_off freq_macros
+TESTS += freq_exact freq_noise freq_short freq_stale freq_reset freq_wrap freq_fll_off freq_limits
+TESTS += freq_macros
 
 freq_exact_TOP := tb_freq
 freq_exact_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
@@ -48,6 +49,12 @@ freq_fll_off_TOP := tb_freq
 freq_fll_off_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
 freq_fll_off_FLAGS := -GFLL_EN=0
 freq_fll_off_SEED := 56
+
+# Interval limits of F_N and of the residual quotient in the saturation bit
+freq_limits_TOP := tb_freq
+freq_limits_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq.sv
+freq_limits_FLAGS := -GNUM_CHANNELS=8
+freq_limits_SEED := 65
 
 # Every table, the segment FIFO and the snapshot queue on the register file
 # models
