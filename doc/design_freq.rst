@@ -354,8 +354,10 @@ clamped like C so it cannot wrap. The error of a pull-in segment is the
 16-bit phase step times 2^7, which is exact. The error of a track interval is
 F rounded half up to NCO units and limited to +-(2^23 - 1), a whole turn per
 segment. The products are ``glj_mult`` instances of 24 x 17 bits. The table
-write {gen, kind, unit, C} leaves six clocks after the request. Requests of a
-stale generation are dropped.
+write {gen, kind, unit, sat, C} leaves six clocks after the request. Its
+``sat`` is set when the update clamped R or C, for pull-in and track updates
+alike. Each flag comes from the comparison of the stage that clamps its sum,
+so it adds no logic depth. Requests of a stale generation are dropped.
 
 A pull-in segment requests an update unless a track note has arrived for the
 run. The note of segment k arrives a few clocks after ``o_lock`` of segment k,
@@ -426,8 +428,8 @@ clock after the snapshot.
    * - 12
      - F in NCO units, correction and configuration reads issued
    * - 13 to 15
-     - FLL error limit, correction in force, NCO base, FLL lock flag,
-       record frequency
+     - FLL error limit and its flag, correction in force, NCO base, FLL
+       lock flag, record frequency
    * - 16
      - Slope table write, track request, lock flag to the segment state
 
@@ -451,7 +453,8 @@ stages are listed below.
    * - Stage
      - Work
    * - 0
-     - \|sum cross\|, ratio limits, t_0 - S_ref
+     - \|sum cross\|, ratio limits and the ratio's saturation flag,
+       t_0 - S_ref
    * - 1 to 3
      - Ratio (24 quotient bits), mean time (48, two per clock) and mean
        magnitude (24)
@@ -489,7 +492,16 @@ The timing residual uses the exact sums of the interface specification
 sum cross / sum power is computed to 22 fraction bits, rounded towards zero,
 and saturates at +-(4 - 2^-22). Rho is DISC_GAIN x ratio x 2^-12, rounded
 half up to 2^-24 chip, so unless the ratio saturates it lies within
-2^-18 + 2^-25 chip of the formula at the largest DISC_GAIN.
+2^-18 + 2^-25 chip of the formula at the largest DISC_GAIN. The ratio
+saturates when \|sum cross\| >= 4 sum power, with a non-zero sum power.
+
+The result's ``sat`` is the OR of the segment flags, of a limited F_N and of
+a saturated ratio. The segment flags include the marks of clamped loop terms
+that glj_interp carries onto the chips. The F_N flag is set with the FLL error
+limit when F_N lies outside +-(2^23 - 1), is kept in the slope table row and
+is ORed in on record stage 9. The ratio flag joins the segment flags on record
+stage 0. Neither changes the latency. The FLL lock flag is formed from the
+unlimited F_N.
 
 The mean time is (sum of t_j - t_0) x 2^8 / N, so t_bar - S_ref is formed in
 2^-24 sample without the 32-bit index. Times are differences modulo 2^48, so
@@ -558,8 +570,9 @@ of section 2.3 for completeness.
      - Issued on stage 12 of the slope lane, registered on stage 13, used
        on stage 14
    * - Slope (``glj_finalise``)
-     - Record frequency (40), FLL lock flag, ``CH_PERIOD`` (25)
-     - 66
+     - Record frequency (40), FLL lock flag, F_N limited, ``CH_PERIOD``
+       (25)
+     - 67
      - Stage 16 of the slope lane
      - Issued on every clock of record stage 4, used on its last clock
 
@@ -716,6 +729,9 @@ discriminator must lie within the range that +-1 LSB of the magnitudes allows,
 and it must equal the value formed from the 16-bit magnitudes that the CORDIC
 returned for the segment.
 Lock counts, units, flags, indices and the order of every output are exact.
+The saturation bits of the results and of the FLL entries are exact as well,
+except where an FLL sum, F_N or the ratio lies within the model's tolerance
+of its limit, where they are not checked.
 Every latency is checked against its budget of section 6, and where the
 channels start together the results of intervals that end together must
 be at most eight clocks apart.
@@ -728,9 +744,13 @@ segment state table with a flop array written in the old order (segment row,
 then lock flag, then track note) on four channels, with segment writes three
 clocks apart and lock flags and notes aimed at the channel being read. A
 segment write changes the lock flag of a written row only when it is told to.
-``tb_fll`` compares the correction reads of ``glj_fll`` with the filter step
-of the interface specification (section 7.4) applied five clocks after each
-request. Both reset in mid-run and fail unless each forwarding case was seen.
+``tb_fll`` compares the correction reads and every table entry, ``sat``
+included, of ``glj_fll`` with the filter step of the interface specification
+(section 7.4) applied five clocks after each request. After the random
+traffic, every channel is cleared and driven with the largest gains and the
+largest error of its sign until C and then R saturate, and cleared again.
+Both testbenches reset in mid-run and fail unless each forwarding case was
+seen.
 
 ``tb_freq_lock`` drives ``glj_freq_segment`` with segments of four channels
 (32 on the register file models), first in pull-in and then in track, and
@@ -792,6 +812,13 @@ The tests are listed below, with their results for the seeds in
    * - freq_fll_off
      - ``FLL_EN = 0``, noise, N = 2
      - Pass, no FLL writes
+   * - freq_limits
+     - 8 channels, exact angles, N = 7, 16 intervals, no segment flags.
+       Frequency ramps of +-0.01 turn per segment squared carry F_N through
+       +-(2^23 - 1), prompts of 1/64 the size of early and late saturate the
+       ratio either way, and one channel stays within both limits
+     - Pass, 32 intervals with F_N limited, 48 with the ratio saturated,
+       every saturation bit checked
    * - freq_macros
      - freq_stale with every table, the segment FIFO and the snapshot queue
        on the register file models (``GLJ_MACROS``)
@@ -804,10 +831,11 @@ The tests are listed below, with their results for the seeds in
      - As freq_seg_state with 32 channels on the register file models
      - Pass
    * - freq_fll
-     - Correction reads of ``glj_fll`` against the filter model, 40,000
-       clocks
+     - Correction reads and table entries of ``glj_fll`` against the filter
+       model, 40,000 clocks, then 66,020 directed updates per channel
      - Pass, 3,748 reads on the clock of their row's write, 1,439
-       one clock after it
+       one clock after it, 276,012 entries, 261,400 with C saturated alone,
+       1,852 with R saturated
    * - freq_lock
      - Lock flags from the finaliser 0 to 3 clocks after a segment's read,
        directed and in 4,000 random trials on four channels
