@@ -528,6 +528,7 @@ module glj_agc
   logic signed         [INTEGRATOR_FULL_W-1:0] integrator_old;
   logic signed         [  INTEGRATOR_FULL_W:0] integrator_sum;
   logic signed         [INTEGRATOR_FULL_W-1:0] integrator_nxt;
+  logic                                        integrator_clamp;
 
   assign loop_read      = loop_valid_r[MULT_LATENCY-2] && !loop_tag_r[MULT_LATENCY-2].clear;
   assign loop_read_addr = loop_tag_r[MULT_LATENCY-2].addr;
@@ -539,12 +540,14 @@ module glj_agc
   always_comb begin
     integrator_sum = (INTEGRATOR_FULL_W + 1)'(integrator_old) +
         (INTEGRATOR_FULL_W + 1)'($signed(ki_product));
+    integrator_clamp = 1'b1;
     if (integrator_sum > (INTEGRATOR_FULL_W + 1)'(INTEGRATOR_MAX)) begin
       integrator_nxt = INTEGRATOR_MAX;
     end else if (integrator_sum < (INTEGRATOR_FULL_W + 1)'(INTEGRATOR_MIN)) begin
       integrator_nxt = INTEGRATOR_MIN;
     end else begin
-      integrator_nxt = INTEGRATOR_FULL_W'(integrator_sum);
+      integrator_nxt   = INTEGRATOR_FULL_W'(integrator_sum);
+      integrator_clamp = 1'b0;
     end
   end
 
@@ -555,6 +558,8 @@ module glj_agc
   logic signed  [       GAIN_SUM_W-1:0] apply_step_r;
   logic                                 apply_is_step_r;
   logic signed  [INTEGRATOR_FULL_W-1:0] apply_integrator_r;
+  logic                                 apply_integrator_clamp_r;
+  logic                                 apply_integrator_sat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -565,12 +570,15 @@ module glj_agc
   end
 
   always_ff @(posedge i_clk) begin
-    apply_tag_r        <= loop_tag;
-    apply_partial_r    <= GAIN_SUM_W'(gain_old) + GAIN_SUM_W'($signed(kp_product) >>> KP_SHIFT);
-    apply_attack_r     <= GAIN_SUM_W'(gain_old) + GAIN_SUM_W'(attack_change_r);
-    apply_step_r       <= GAIN_SUM_W'(gain_old) + GAIN_SUM_W'(step_error_r);
-    apply_is_step_r    <= step_r;
-    apply_integrator_r <= integrator_nxt;
+    apply_tag_r              <= loop_tag;
+    apply_partial_r          <= GAIN_SUM_W'(gain_old) +
+        GAIN_SUM_W'($signed(kp_product) >>> KP_SHIFT);
+    apply_attack_r           <= GAIN_SUM_W'(gain_old) + GAIN_SUM_W'(attack_change_r);
+    apply_step_r             <= GAIN_SUM_W'(gain_old) + GAIN_SUM_W'(step_error_r);
+    apply_is_step_r          <= step_r;
+    apply_integrator_r       <= integrator_nxt;
+    apply_integrator_clamp_r <= integrator_clamp;
+    apply_integrator_sat_r   <= loop_state.integrator_sat;
   end
 
   logic signed [GAIN_SUM_W-1:0] gain_sum;
@@ -593,18 +601,35 @@ module glj_agc
     end
   end
 
+  // Sticky J clamp, set by loop blocks only
+  logic loop_block;
+  logic loop_clamp;
+  logic integrator_sat_nxt;
+
+  assign loop_block         = !apply_tag_r.clear && !apply_tag_r.attack && !apply_is_step_r;
+  assign loop_clamp         = loop_block && apply_integrator_clamp_r;
+  assign integrator_sat_nxt = !apply_tag_r.clear && (apply_integrator_sat_r || loop_clamp);
+
   // Loop state write, integrator kept by attack and step blocks
   assign loop_write = apply_valid_r;
   assign loop_write_integrator = apply_tag_r.clear || (!apply_tag_r.attack && !apply_is_step_r);
 
   always_comb begin
-    loop_write_state = '{integrator: apply_integrator_r, gain: gain_nxt};
+    loop_write_state = '{
+        integrator_sat: integrator_sat_nxt,
+        integrator: apply_integrator_r,
+        gain: gain_nxt
+    };
     if (apply_tag_r.clear) begin
       loop_write_state = '0;
     end
   end
 
-  assign loop_write_mask = '{integrator: {INTEGRATOR_FULL_W{loop_write_integrator}}, gain: '1};
+  assign loop_write_mask = '{
+          integrator_sat: 1'b1,
+          integrator: {INTEGRATOR_FULL_W{loop_write_integrator}},
+          gain: '1
+      };
 
   glj_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
@@ -626,7 +651,7 @@ module glj_agc
     if (!i_rst_n) begin
       sat_event_r <= 1'b0;
     end else begin
-      sat_event_r <= apply_valid_r && !apply_tag_r.clear && apply_tag_r.attack;
+      sat_event_r <= apply_valid_r && ((!apply_tag_r.clear && apply_tag_r.attack) || loop_clamp);
     end
   end
 
@@ -641,8 +666,9 @@ module glj_agc
   end
 
   always_ff @(posedge i_clk) begin
-    gain_wr_r.ch   <= CH_W'(apply_tag_r.addr);
-    gain_wr_r.gain <= apply_tag_r.clear ? '0 : gain_nxt;
+    gain_wr_r.ch             <= CH_W'(apply_tag_r.addr);
+    gain_wr_r.gain           <= apply_tag_r.clear ? '0 : gain_nxt;
+    gain_wr_r.integrator_sat <= integrator_sat_nxt;
   end
 
   assign o_gain_wr = gain_wr_r;
@@ -742,6 +768,14 @@ module glj_agc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (apply_valid_r && apply_tag_r.clear) |->
       (loop_write && (loop_write_state == '0) && (loop_write_mask == '1)));
+
+  a_integrator_clamp_at_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (apply_valid_r && loop_clamp) |->
+      ((apply_integrator_r == INTEGRATOR_MAX) || (apply_integrator_r == INTEGRATOR_MIN)));
+
+  c_integrator_clamp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) apply_valid_r && loop_clamp);
 
   // A realignment request meets a read of its row issued on the same clock
   a_realign_forward :

@@ -64,6 +64,7 @@ package glj_agc_pkg;
   localparam int GAIN_SUM_W = LOOP_PRODUCT_W - KP_SHIFT + 2;
 
   typedef struct packed {
+    logic                                integrator_sat;
     logic signed [INTEGRATOR_FULL_W-1:0] integrator;
     logic signed [GAIN_W-1:0]            gain;
   } glj_agc_loop_state_t;

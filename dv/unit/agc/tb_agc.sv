@@ -67,7 +67,8 @@ module tb_agc;
     MODE_BACKPRESSURE,
     MODE_LOOP,
     MODE_SAME_CHANNEL,
-    MODE_ORDER
+    MODE_ORDER,
+    MODE_INTEGRATOR
   } mode_e;
 
   logic                          clk;
@@ -362,7 +363,8 @@ module tb_agc;
 
   // New block, new level, in open-loop modes
   function automatic void new_block_level(int ch);
-    if ((trial.mode == MODE_LOOP) || (trial.mode == MODE_ORDER)) begin
+    if ((trial.mode == MODE_LOOP) || (trial.mode == MODE_ORDER) ||
+        (trial.mode == MODE_INTEGRATOR)) begin
       return;
     end
     source_constant[ch] = ($urandom_range(3) == 0);
@@ -388,12 +390,21 @@ module tb_agc;
     longint since_step;
   } block_t;
 
+  // Gain write of a block end or of a run start, on its clock
+  typedef struct {
+    longint unsigned cycle;
+    int              ch;
+    int              gain;
+    bit              integrator_sat;
+  } gain_write_t;
+
   bit              model_running   [NUM_CHANNELS];
   int              model_count     [NUM_CHANNELS];
   longint unsigned model_sum       [NUM_CHANNELS];
   int              model_sat       [NUM_CHANNELS];
   longint          model_integrator[NUM_CHANNELS];
   longint          model_gain      [NUM_CHANNELS];
+  bit              model_j_sat     [NUM_CHANNELS];
   longint          block_start     [NUM_CHANNELS];
   bit              restart_pending [NUM_CHANNELS];
   int              restart_index   [NUM_CHANNELS];
@@ -406,9 +417,12 @@ module tb_agc;
   int              presented_order [           $];
   bit              load_expected;
   longint unsigned sat_expected    [           $];
+  gain_write_t     writes_expected [           $];
 
   int unsigned     block_count;
   int unsigned     attack_count;
+  int unsigned     clamp_count;
+  int unsigned     j_sat_writes;
   int unsigned     nudged_count;
   int unsigned     late_total;
   int unsigned     replaced_total;
@@ -496,6 +510,7 @@ module tb_agc;
     bit                        attack;
     bit                        full_step;
     longint                    attack_error;
+    longint                    integrator_sum;
     logic   [GAIN_INDEX_W-1:0] distance;
 
     if (!enabled) begin
@@ -509,8 +524,10 @@ module tb_agc;
       model_sat[ch] = 0;
       model_gain[ch] = 0;
       model_integrator[ch] = 0;
+      model_j_sat[ch] = 1'b0;
       block_start[ch] = longint'(sample_index[ch]);
       last_clear[ch] = cycle_now + EVENT_LATENCY;
+      writes_expected.push_back('{cycle_now + EVENT_LATENCY + 1, ch, 0, 1'b0});
       restart_pending[ch] = 1'b0;
       new_block_level(ch);
     end
@@ -560,12 +577,19 @@ module tb_agc;
     end else if (full_step) begin
       model_gain[ch] = clamp(model_gain[ch] + error, trial.gain_min, trial.gain_max);
     end else begin
-      // The integrator keeps 16 fraction bits
+      // The integrator keeps 16 fraction bits, and a clamp of it sets the
+      // sticky flag and raises the saturation cause
+      integrator_sum = model_integrator[ch] + longint'(trial.ki) * error;
       model_integrator[ch] = clamp(
-          model_integrator[ch] + longint'(trial.ki) * error,
+          integrator_sum,
           -(longint'(1) << (INTEGRATOR_W + 15)),
           (longint'(1) << (INTEGRATOR_W + 15)) - 1
       );
+      if (model_integrator[ch] != integrator_sum) begin
+        model_j_sat[ch] = 1'b1;
+        sat_expected.push_back(cycle_now + EVENT_LATENCY + 1);
+        clamp_count++;
+      end
       model_gain[ch] = clamp(
           model_gain[ch] + ((longint'(trial.kp) * error) >>> 8) + (model_integrator[ch] >>> 16),
           trial.gain_min,
@@ -574,6 +598,7 @@ module tb_agc;
     end
 
     word.gain = int'(model_gain[ch]);
+    writes_expected.push_back('{cycle_now + EVENT_LATENCY + 1, ch, word.gain, model_j_sat[ch]});
     word.apply_index = int'((sample_index[ch] + GAIN_LEAD) % GAIN_INDEX_MOD);
     if (attack || full_step) begin
       restart_pending[ch] = 1'b1;
@@ -720,6 +745,34 @@ module tb_agc;
       accept_word(int'(gain_tuser), gain_tdata[31:GAIN_W], int'($signed(gain_tdata[GAIN_W-1:0])));
     end
 
+    // Gain writes, one per block end and one per run start
+    if (gain_wr.valid) begin
+      if ((writes_expected.size() == 0) || (writes_expected[0].cycle != previous_cycle)) begin
+        result.fail($sformatf("unexpected gain write of ch %0d on cycle %0d", gain_wr.ch,
+                              previous_cycle));
+      end else begin
+        result.check((int'(gain_wr.ch) == writes_expected[0].ch) &&
+                         (int'(gain_wr.gain) == writes_expected[0].gain) &&
+                         (gain_wr.integrator_sat === writes_expected[0].integrator_sat),
+                     $sformatf(
+                     "gain write ch %0d gain %0d J saturated %b, expected ch %0d %0d %b",
+                     gain_wr.ch,
+                     gain_wr.gain,
+                     gain_wr.integrator_sat,
+                     writes_expected[0].ch,
+                     writes_expected[0].gain,
+                     writes_expected[0].integrator_sat
+                     ));
+        void'(writes_expected.pop_front());
+      end
+      if (gain_wr.integrator_sat === 1'b1) j_sat_writes++;
+    end else if ((writes_expected.size() != 0) &&
+                 (writes_expected[0].cycle == previous_cycle)) begin
+      result.fail($sformatf("gain write of ch %0d missing on cycle %0d", writes_expected[0].ch,
+                            previous_cycle));
+      void'(writes_expected.pop_front());
+    end
+
     if (sat_event) begin
       result.check((sat_expected.size() != 0) && (sat_expected[0] == previous_cycle), $sformatf(
                    "unexpected saturation event on cycle %0d", previous_cycle));
@@ -790,6 +843,8 @@ module tb_agc;
     end
     result.check(sat_expected.size() == 0, $sformatf(
                  "%0d saturation events missing", sat_expected.size()));
+    result.check(writes_expected.size() == 0, $sformatf(
+                 "%0d gain writes missing", writes_expected.size()));
   endfunction
 
   // Blocks that start SETTLE_SAMPLES after a step are within the tolerance
@@ -842,6 +897,7 @@ module tb_agc;
       restart_pending[ch] = 1'b0;
       model_gain[ch] = 0;
       model_integrator[ch] = 0;
+      model_j_sat[ch] = 1'b0;
       last_clear[ch] = 0;
       words[ch].delete();
       blocks[ch].delete();
@@ -858,6 +914,7 @@ module tb_agc;
       source_rms[ch] = 4096.0;
     end
     sat_expected.delete();
+    writes_expected.delete();
     stall_left  = 0;
     plan_active = 1'b0;
     served_last = NUM_CHANNELS - 1;
@@ -931,7 +988,7 @@ module tb_agc;
     bit have_sample;
 
     in = '0;
-    if (mode == MODE_ORDER) begin
+    if ((mode == MODE_ORDER) || (mode == MODE_INTEGRATOR)) begin
       ch = order_channel;
       have_sample = traffic && (ch >= 0);
     end else begin
@@ -966,7 +1023,7 @@ module tb_agc;
     end
 
     // Gain stream backpressure: directed, planned, random, with long stalls
-    if (mode == MODE_ORDER) begin
+    if ((mode == MODE_ORDER) || (mode == MODE_INTEGRATOR)) begin
       ready = traffic ? order_ready : 1'b1;
     end else if (plan_active) begin
       ready = (cycle == plan_cycle);
@@ -1148,6 +1205,84 @@ module tb_agc;
     end
   endtask
 
+  // ==========================================================================
+  // Directed integrator clamp
+  // ==========================================================================
+
+  // Channel 0 takes three samples in four of noise 1 dB below the setpoint,
+  // with the gain held at its upper limit, so every block has an error near
+  // +64, J rises by about 64 per block and is clamped near block 2048.
+  // Channel 1 takes the rest and stays clear of the clamp. Channel 0 is then
+  // disabled for one sample and runs on, which must clear the flag.
+  localparam int CLAMP_BLOCKS = 2120;
+  localparam int AFTER_BLOCKS = 12;
+  localparam int CLAMP_OFFSET = 64;
+
+  task automatic run_integrator_case();
+    int  total;
+    int  restart_at;
+    int  clamp_writes;
+    real rms;
+
+    trial.mode = int'(MODE_INTEGRATOR);
+    trial.block_log2 = 7;
+    trial.kp = 16;
+    trial.ki = 65535;
+    trial.setpoint = 4818;
+    trial.sat_limit = 16;
+    trial.attack_step = 192;
+    trial.gain_min = -2000;
+    trial.gain_max = 0;
+    trial.sat_per_mille = 0;
+    settle_rule = SETTLE_NOT_CHECKED;
+    order_ready = 1'b1;
+    order_channel = -1;
+
+    step(1'b0, 1'b1);
+    model_reset();
+    configure();
+    rms = $sqrt($pow(10.0, real'(trial.setpoint - CLAMP_OFFSET) / 640.0) / 2.0);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      enable[ch] = (ch < 2);
+      source_rms[ch] = rms;
+    end
+    for (int count = 1; count < RESET_CYCLES; count++) begin
+      step(1'b0, 1'b1);
+    end
+
+    total = CLAMP_BLOCKS * (1 << block_log2_used()) * 4 / 3;
+    restart_at = total;
+    total += AFTER_BLOCKS * (1 << block_log2_used()) * 4 / 3;
+    for (int count = 0; count < total; count++) begin
+      order_channel = (count % 4 == 3) ? 1 : 0;
+      if (count == restart_at) begin
+        result.check(clamp_count > 0, "J of ch 0 was never clamped");
+        result.check(model_j_sat[0] && !model_j_sat[1], $sformatf(
+                     "J saturated %b %b before the restart, expected 1 0", model_j_sat[0],
+                     model_j_sat[1]));
+        enable[0] = 1'b0;
+      end else if (count == restart_at + 4) begin
+        enable[0] = 1'b1;
+      end else if (count == restart_at + 4 + 2 * EVENT_LATENCY) begin
+        // The clear write of the new run has landed
+        clamp_writes = int'(j_sat_writes);
+      end
+      step(1'b1, 1'b0);
+    end
+    order_channel = -1;
+    for (int count = 0; count < DRAIN_CYCLES; count++) begin
+      step(1'b0, 1'b0);
+    end
+
+    result.check(clamp_writes > 0, "no gain write carried J saturated");
+    result.check(int'(j_sat_writes) == clamp_writes, $sformatf(
+                 "%0d writes with J saturated after the restart",
+                 int'(j_sat_writes) - clamp_writes));
+    result.check(!model_j_sat[0], "J saturated kept over the restart");
+    check_trial_end();
+    $display("J clamped on %0d blocks, %0d writes with J saturated", clamp_count, clamp_writes);
+  endtask
+
   task automatic run_trial(int trial_index);
     int unsigned cycles;
     trial.mode = int'(mode);
@@ -1221,6 +1356,7 @@ module tb_agc;
       "loop": mode = MODE_LOOP;
       "same_channel": mode = MODE_SAME_CHANNEL;
       "order": mode = MODE_ORDER;
+      "integrator": mode = MODE_INTEGRATOR;
       default: mode = MODE_RANDOM;
     endcase
     if (!$value$plusargs("trials=%d", trials)) begin
@@ -1231,6 +1367,8 @@ module tb_agc;
     axi_violations = 0;
     block_count = 0;
     attack_count = 0;
+    clamp_count = 0;
+    j_sat_writes = 0;
     nudged_count = 0;
     late_total = 0;
     replaced_total = 0;
@@ -1248,6 +1386,8 @@ module tb_agc;
 
     if (mode == MODE_ORDER) begin
       run_order_cases();
+    end else if (mode == MODE_INTEGRATOR) begin
+      run_integrator_case();
     end else begin
       for (int trial_index = 0; trial_index < trials; trial_index++) begin
         run_trial(trial_index);
@@ -1256,9 +1396,9 @@ module tb_agc;
 
     result.check(axi_violations == 0, $sformatf(
                  "%0d gain stream stability violations", axi_violations));
-    $display("mode %s: %0d blocks, %0d words, %0d replaced, %0d late, %0d fast attacks, %0d nudged",
+    $display("mode %s: %0d blocks, %0d words, %0d replaced, %0d late, %0d fast attacks,",
              mode_name, block_count, word_total, replaced_total, late_total, attack_count,
-             nudged_count);
+             " %0d J clamps, %0d nudged", clamp_count, nudged_count);
     if (mode == MODE_LOOP) begin
       $display("%0d steps of %.0f dB checked, worst settling %0d samples with the tuned setting",
                settle_steps, STEP_DB, worst_settle);

@@ -54,3 +54,10 @@ TESTS += agc_order
 agc_order_TOP := tb_agc
 agc_order_FILES := dv/unit/agc/files.f dv/unit/agc/tb_agc.sv
 agc_order_ARGS := +mode=order
+
+# Directed J clamp: sticky flag, saturation event and clear on a new run
+TESTS += agc_integrator
+
+agc_integrator_TOP := tb_agc
+agc_integrator_FILES := dv/unit/agc/files.f dv/unit/agc/tb_agc.sv
+agc_integrator_ARGS := +mode=integrator
