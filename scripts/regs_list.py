@@ -50,6 +50,12 @@ NAMED_FIELDS = {
     ("INTERVAL_N", "N"): "INTERVAL_N_VALUE",
 }
 
+# Fields of rows that describe several fields in prose, by register and bits
+PROSE_FIELDS = {
+    ("CH_AGC_GAIN", 15, 0): "CH_AGC_GAIN_VALUE",
+    ("CH_AGC_GAIN", 16, 16): "CH_AGC_GAIN_J_SAT",
+}
+
 RESET_WITHOUT_VALUE = {"", "build"}
 
 
@@ -231,14 +237,22 @@ def check_fields(register, text, header, out):
     ranges = re.findall(r"(?:\b([A-Z][A-Z0-9_]*)\s+)?\[(\d+)(?::(\d+))?\]", text)
     unnamed = [item for item in ranges if not item[0]]
 
-    # Rows that describe two or more fields in prose are left to the package
+    # Rows that describe two or more fields in prose are checked through
+    # PROSE_FIELDS when it lists every field, else left to the package
     # comparison.
-    if len(unnamed) > 1:
+    prose = len(unnamed) > 1
+    if prose and not all(
+        (register, int(high), int(low) if low else int(high)) in PROSE_FIELDS
+        for _, high, low in unnamed
+    ):
         return
     for name, high, low in ranges:
         high = int(high)
         low = int(low) if low else high
-        candidates = field_candidates(register, name) if name else value_candidates(register)
+        if prose and not name:
+            candidates = [PROSE_FIELDS[(register, high, low)]]
+        else:
+            candidates = field_candidates(register, name) if name else value_candidates(register)
         found = [
             candidate
             for candidate in candidates
@@ -246,7 +260,8 @@ def check_fields(register, text, header, out):
             or HEADER_PREFIX + candidate + "_BIT" in header_set
         ]
         bits = f"[{high}]" if high == low else f"[{high}:{low}]"
-        label = f"{register} {name or 'value'} {bits}"
+        field = name or (candidates[0][len(register) + 1 :] if prose else "value")
+        label = f"{register} {field} {bits}"
         if not found:
             out.error(f"interface field {label} has no header field")
             continue

@@ -62,6 +62,12 @@ package glj_ctrl_pkg;
     logic [INTERVAL_N_VALUE_W-1:0] interval_n;
   } glj_ctrl_load_row_t;
 
+  // Row of the AGC gain copy behind CH_AGC_GAIN
+  typedef struct packed {
+    logic                    j_sat;
+    logic [GAIN_VALUE_W-1:0] gain;
+  } glj_ctrl_gain_row_t;
+
   // Fields of the acquisition command and of the re-acquisition check
   typedef struct packed {
     logic [LFSR_W-1:0]       poly_i;

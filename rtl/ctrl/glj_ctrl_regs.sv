@@ -125,6 +125,7 @@ module glj_ctrl_regs
   logic                                         start_acq_due_r;
   glj_ctrl_ch_cfg_t                             table_cfg;
   logic             [         GAIN_VALUE_W-1:0] table_gain;
+  logic                                         table_j_sat;
   logic                                         start_write;
   logic                                         start_cfg_error;
   logic             [           APB_DATA_W-1:0] table_data;
@@ -308,6 +309,7 @@ module glj_ctrl_regs
       SEL_CH_ACQ_WINDOW:  table_data = APB_DATA_W'(table_cfg.acq_window);
       SEL_CH_AGC_GAIN: begin
         table_data[CH_AGC_GAIN_VALUE_LSB+:CH_AGC_GAIN_VALUE_W] = table_gain;
+        table_data[CH_AGC_GAIN_J_SAT_BIT]                     = table_j_sat;
       end
       default:            table_data = '0;
     endcase
@@ -517,9 +519,10 @@ module glj_ctrl_regs
   // AGC gain copy
   // ==========================================================================
 
-  logic [GAIN_VALUE_W-1:0] gain_rd_data;
-  logic                    gain_rd_written_r;
-  logic                    gain_write;
+  glj_ctrl_gain_row_t gain_wr_data;
+  glj_ctrl_gain_row_t gain_rd_data;
+  logic               gain_rd_written_r;
+  logic               gain_write;
 
   assign gain_write = i_gain_wr.valid && (int'(i_gain_wr.ch) < NUM_CHANNELS);
 
@@ -531,14 +534,16 @@ module glj_ctrl_regs
     end
   end
 
+  assign gain_wr_data = '{j_sat: i_gain_wr.integrator_sat, gain: GAIN_VALUE_W'(i_gain_wr.gain)};
+
   glj_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
-      .WIDTH(GAIN_VALUE_W)
+      .WIDTH($bits(glj_ctrl_gain_row_t))
   ) u_gain_table (
       .i_clk    (i_clk),
       .i_wr_en  (gain_write),
       .i_wr_addr(ROW_W'(i_gain_wr.ch)),
-      .i_wr_data(GAIN_VALUE_W'(i_gain_wr.gain)),
+      .i_wr_data(gain_wr_data),
       .i_wr_mask('1),
       .i_rd_en  (setup && gain_read),
       .i_rd_addr(ROW_W'(addr_ch)),
@@ -554,7 +559,8 @@ module glj_ctrl_regs
   end
 
   assign table_cfg = cfg_rd_written_r ? cfg_rd_data : CH_CFG_RESET;
-  assign table_gain = gain_rd_written_r ? gain_rd_data : '0;
+  assign table_gain = gain_rd_written_r ? gain_rd_data.gain : '0;
+  assign table_j_sat = gain_rd_written_r && gain_rd_data.j_sat;
 
   // ==========================================================================
   // Configuration outputs

@@ -184,6 +184,7 @@ package glj_reg_pkg;
 
   localparam int CH_AGC_GAIN_VALUE_LSB = 0;
   localparam int CH_AGC_GAIN_VALUE_W = 16;
+  localparam int CH_AGC_GAIN_J_SAT_BIT = 16;
   localparam int CH_AGC_COUNTS_LATE_LSB = 0;
   localparam int CH_AGC_COUNTS_LATE_W = 16;
   localparam int CH_AGC_COUNTS_REPLACED_LSB = 16;

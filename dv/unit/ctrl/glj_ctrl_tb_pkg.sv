@@ -137,7 +137,7 @@ package glj_ctrl_tb_pkg;
     regs.push_back('{"CH_START_CHIP", CH_START_CHIP, ACCESS_RW, 0, 32'h01FFFFFF});
     regs.push_back('{"CH_START_FRAC", CH_START_FRAC, ACCESS_RW, 0, 32'h0000FFFF});
     regs.push_back('{"CH_SAMPLE_INDEX", CH_SAMPLE_INDEX, ACCESS_RO, 0, 32'hFFFFFFFF});
-    regs.push_back('{"CH_AGC_GAIN", CH_AGC_GAIN, ACCESS_RO, 0, 32'h0000FFFF});
+    regs.push_back('{"CH_AGC_GAIN", CH_AGC_GAIN, ACCESS_RO, 0, 32'h0001FFFF});
     regs.push_back('{"CH_AGC_COUNTS", CH_AGC_COUNTS, ACCESS_RO, 0, 32'hFFFFFFFF});
     regs.push_back('{"CH_ACQ_WINDOW", CH_ACQ_WINDOW, ACCESS_RW, 0, 32'h00001FFF});
   endfunction

@@ -60,6 +60,7 @@ module tb_ctrl #(
   glj_interval_result_t                    interval;
   logic                 [     INDEX_W-1:0] index            [NUM_CHANNELS];
   logic signed          [      GAIN_W-1:0] gain             [NUM_CHANNELS];
+  logic                                    j_sat            [NUM_CHANNELS];
   glj_gain_wr_t                            gain_wr;
   logic                 [     COUNT_W-1:0] late_count       [NUM_CHANNELS];
   logic                 [     COUNT_W-1:0] replaced_count   [NUM_CHANNELS];
@@ -754,6 +755,7 @@ module tb_ctrl #(
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       index[ch]          = $urandom();
       gain[ch]           = rst_n ? GAIN_W'($urandom()) : '0;
+      j_sat[ch]          = rst_n ? 1'($urandom()) : 1'b0;
       late_count[ch]     = COUNT_W'($urandom());
       replaced_count[ch] = COUNT_W'($urandom());
     end
@@ -762,6 +764,7 @@ module tb_ctrl #(
       gain_wr.valid = 1'b1;
       gain_wr.ch    = CH_W'(ch);
       gain_wr.gain  = gain[ch];
+      gain_wr.integrator_sat = j_sat[ch];
     end
     @(negedge clk);
     gain_wr.valid = 1'b0;
@@ -770,7 +773,7 @@ module tb_ctrl #(
   function automatic int unsigned status_value(int ch, int offset);
     case (offset)
       CH_SAMPLE_INDEX: return index[ch];
-      CH_AGC_GAIN:     return {16'd0, gain[ch]};
+      CH_AGC_GAIN:     return {15'd0, j_sat[ch], gain[ch]};
       CH_AGC_COUNTS:   return {replaced_count[ch], late_count[ch]};
       CH_STATUS:       return model_state[ch] | ((model_gen[ch] & 15) << 4);
       default:         return 0;
@@ -1295,11 +1298,15 @@ module tb_ctrl #(
     int                 ch;
     logic        [15:0] old_gain;
     logic        [15:0] new_gain;
+    logic               old_sat;
+    logic               new_sat;
 
     for (int lead = 1; lead >= -1; lead--) begin
       ch       = $urandom_range(NUM_CHANNELS - 1);
       old_gain = gain[ch];
       new_gain = ~old_gain;
+      old_sat  = j_sat[ch];
+      new_sat  = !old_sat;
       fork
         begin
           repeat (lead + 1) @(negedge clk);
@@ -1310,19 +1317,51 @@ module tb_ctrl #(
           gain_wr.valid = 1'b1;
           gain_wr.ch    = CH_W'(ch);
           gain_wr.gain  = new_gain;
+          gain_wr.integrator_sat = new_sat;
           @(negedge clk);
           gain_wr.valid = 1'b0;
         end
       join
-      gain[ch] = new_gain;
-      result.check(data == ((lead > 0) ? {16'd0, new_gain} : {16'd0, old_gain}), $sformatf(
+      gain[ch]  = new_gain;
+      j_sat[ch] = new_sat;
+      result.check(data == ((lead > 0) ? {15'd0, new_sat, new_gain} : {15'd0, old_sat, old_gain}),
+                   $sformatf(
                    "CH_AGC_GAIN of channel %0d with the gain written %0d clocks after setup: %h",
                    ch,
                    -lead,
                    data
                    ));
-      expect_reg(ch_addr(ch, CH_AGC_GAIN), {16'd0, new_gain}, "CH_AGC_GAIN after the race");
+      expect_reg(ch_addr(ch, CH_AGC_GAIN), {15'd0, new_sat, new_gain},
+                 "CH_AGC_GAIN after the race");
     end
+  endtask
+
+  // The J-saturated flag of a gain write reads as bit 16 beside g, and the
+  // clear write of a new run takes both to zero
+  task automatic phase_gain_j_sat();
+    int ch;
+    ch = NUM_CHANNELS - 1;
+
+    @(negedge clk);
+    gain_wr.valid = 1'b1;
+    gain_wr.ch = CH_W'(ch);
+    gain_wr.gain = -16'sd1234;
+    gain_wr.integrator_sat = 1'b1;
+    @(negedge clk);
+    gain_wr.valid = 1'b0;
+    gain[ch]  = -16'sd1234;
+    j_sat[ch] = 1'b1;
+    expect_reg(ch_addr(ch, CH_AGC_GAIN), 32'h0001_FB2E, "CH_AGC_GAIN with J saturated");
+
+    @(negedge clk);
+    gain_wr.valid = 1'b1;
+    gain_wr.gain = '0;
+    gain_wr.integrator_sat = 1'b0;
+    @(negedge clk);
+    gain_wr.valid = 1'b0;
+    gain[ch]  = '0;
+    j_sat[ch] = 1'b0;
+    expect_reg(ch_addr(ch, CH_AGC_GAIN), 32'h0000_0000, "CH_AGC_GAIN after the clear write");
   endtask
 
   task automatic phase_outputs();
@@ -1444,6 +1483,7 @@ module tb_ctrl #(
       model_state[ch] = ST_IDLE;
       model_gen[ch]   = 0;
       gain[ch]        = '0;
+      j_sat[ch]       = 1'b0;
     end
     reg_interval_n = 150;
     expected.delete();
@@ -1623,6 +1663,7 @@ module tb_ctrl #(
     phase_invalid_starts();
     phase_irq();
     phase_gain_read_races();
+    phase_gain_j_sat();
 
     for (int run = 0; run < RANDOM_RUNS; run++) begin
       if (!cfg.randomize()) begin
