@@ -139,9 +139,13 @@ in the following table in order of precedence.
 The shift >>> is arithmetic (rounding towards minus infinity). J is held
 with 16 fraction bits, so a small AGC_KI still moves the gain over several
 blocks, and it is saturated to 34 bits (18 integer bits) so that a loop held
-at a gain limit cannot wrap it. The new g is saturated to [AGC_GAIN_MIN, AGC_GAIN_MAX]
-and is reported on ``o_gain_wr``. Attack and step blocks realign the blocks of
-their channel (section 1.2).
+at a gain limit cannot wrap it. A loop block whose J is clamped sets the
+channel's J-saturated flag. Attack and step blocks and loop blocks without a
+clamp keep the flag, and only the clear of a run start resets it. The clamp
+is taken from the compare that saturates J and is registered beside J, so
+the stage 12 path is not lengthened. The new g is saturated to
+[AGC_GAIN_MIN, AGC_GAIN_MAX] and is reported on ``o_gain_wr``. Attack and
+step blocks realign the blocks of their channel (section 1.2).
 
 A clipped block reads below its true level, by about 0.6 dB at 7 % of the
 components clipped and without bound when all of them are. The attack
@@ -152,18 +156,19 @@ with the block to the loop. The step correction removes a large error in one
 word, and the realignment keeps the next block free of samples at the old
 gain, which would dominate its mean power.
 
-The loop state (g, J) is a table written only by the last stage of the
+The loop state (g, J and the J-saturated flag) is a table written only by the last stage of the
 block-end pipeline, so same-channel samples in flight cannot write back
 stale state. It is read at stage 11 for use at stage 12. Block ends of one
 channel are at least 128 samples apart, so the read never misses a write and
 needs no forwarding. The write mask keeps J on attack and step blocks. The
-clear of a run start writes g and J as zero and travels the same pipeline,
+clear of a run start writes the whole row as zero and travels the same pipeline,
 so it never overtakes a block end of the run before it and always precedes
 the first block end of its own run. ``o_sat_event`` pulses for one clock on
-every fast-attack block.
+every fast-attack block and on every loop block whose J is clamped.
 
 Every block end and every clear is also sent to ``glj_ctrl`` on
-``o_gain_wr`` one clock after the write, with g forced to zero on a clear.
+``o_gain_wr`` one clock after the write, with the new g and the flag as
+written to the loop state, both zero on a clear.
 
 1.6 Gain words
 --------------
@@ -275,7 +280,7 @@ table takes ``fakeregfile_32x46`` tiles, six in all.
      - Distance 0 (write on the clock of the read), from a register
      - 1
    * - Loop state, ``u_loop_ram``
-     - J (34), g (16)
+     - J saturated (1), J (34), g (16)
      - Apply stage 13, J masked on attack and step blocks
      - Stage 11, stage 12
      - None
@@ -462,7 +467,8 @@ The ports are listed in the following table.
    * - ``o_gain_wr``
      - out
      - ``glj_gain_wr_t``
-     - New g of a channel, one write per block end, zero on a clear
+     - New g and J-saturated flag of a channel, one write per block end,
+       zero on a clear
    * - ``o_late_count``, ``o_replaced_count``
      - out
      - 16 x ``NUM_CHANNELS``
@@ -474,7 +480,8 @@ The ports are listed in the following table.
    * - ``o_sat_event``
      - out
      - 1
-     - One-clock pulse for a fast-attack block
+     - One-clock pulse for a fast-attack block or a loop block whose J is
+       clamped
    * - ``o_gain_taken``
      - out
      - ``glj_gain_taken_t``
@@ -524,6 +531,13 @@ testbench before it is sent, so one rounded level is expected.
        low until every block has ended, the first word shown and held. Ends
        9, 11, 10 give 9, 10, 11. Ends 9, 9, 10 and 9, 10, 9 give 9, 10, 9.
        Ends 12, 3, 14 give 12, 14, 3.
+   * - ``agc_integrator``
+     - Directed J clamp on channel 0 (128-sample blocks, AGC_KP 16, AGC_KI
+       65535, gains limited to -2000 to 0, noise 1 dB below AGC_SETPOINT), so
+       J reaches 2^17 after about 2,050 blocks. The flag on every gain write
+       from the clamping block on, the saturation event of each clamping
+       block, the flag kept clear on channel 1, and zero again from the
+       clear of a new run
    * - ``agc_random_macros``, ``agc_same_channel_macros``
      - ``agc_random`` and ``agc_same_channel`` with ``GLJ_MACROS``, the tables
        in the register file models, whose read data is unknown on a clock

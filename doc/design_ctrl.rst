@@ -630,8 +630,8 @@ tiles in both builds.
    * - ``glj_ctrl_regs.u_gain_table``
      - ``i_gain_wr``
      - APB, setup clock of a CH_AGC_GAIN read
-     - Gain
-     - 16
+     - g and the J-saturated flag (``glj_ctrl_gain_row_t``)
+     - 17
      - 1
    * - ``glj_ctrl_load.u_cfg_table``
      - APB configuration write, and INTERVAL_N on an accepted start or a
@@ -751,7 +751,9 @@ written from the interface and run with assertions on.
        counting, interrupt masking and clear against a new event,
        reset in a run. Every access checks its wait states against interface
        section 9.2, and a gain word is written one clock before, on and one
-       clock after the setup clock of a CH_AGC_GAIN read. Reports of the
+       clock after the setup clock of a CH_AGC_GAIN read, with g and the
+       J-saturated flag both changed. A write with the flag set reads back
+       as bit 16, and a clear write returns CH_AGC_GAIN to zero. Reports of the
        command's channel meet its access: a lock loss and a start refusal on
        the wait clock of START_AT (start accepted), a lock loss on its
        completing clock (start refused, loss kept) and a lock loss on the

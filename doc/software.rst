@@ -35,7 +35,8 @@ The macro forms are listed in the following table.
    * - ``GLJ_<FIELD>_LSB``, ``_WIDTH``, ``_MASK``
      - Lowest bit, width and in-place mask of a field
    * - ``GLJ_<FIELD>_BIT``, ``_MASK``
-     - Position and mask of a command bit, a control bit or an interrupt cause
+     - Position and mask of a command bit, a control bit, a status flag
+       (CH_AGC_GAIN J saturated) or an interrupt cause
    * - ``GLJ_<REGISTER>_RESET``
      - Reset value of a configuration register that does not reset to zero,
        and of AGC_ENABLE
@@ -103,7 +104,10 @@ in the following table.
        bus widths and the address decode parameters are exempt.
    * - Register tables, bank base and stride, state table
      - Offsets, reset values, state codes and every named field match the
-       header. Registers without a ``_RESET`` macro must reset to zero.
+       header. A row that gives several fields in prose is checked field by
+       field where ``PROSE_FIELDS`` in ``scripts/regs_list.py`` names them
+       all (CH_AGC_GAIN), and is otherwise left to the package comparison.
+       Registers without a ``_RESET`` macro must reset to zero.
    * - Every header constant
      - It has a package counterpart, or it is a mask that follows from its
        field, the width 1 of a package position or the position 0 of a
