@@ -133,12 +133,20 @@ module glj_ram_1r1w #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // The enables come from flops that are unknown until the first clock edge,
+  // which is in reset, so that edge is not checked.
+  logic edge_seen_r;
+
+  initial edge_seen_r = 1'b0;
+
+  always @(posedge i_clk) edge_seen_r <= 1'b1;
+
   a_wr_addr_range :
-  assert property (@(posedge i_clk) i_wr_en |-> (32'(i_wr_addr) < DEPTH))
+  assert property (@(posedge i_clk) (edge_seen_r && i_wr_en) |-> (32'(i_wr_addr) < DEPTH))
   else $error("write address %0d out of range", i_wr_addr);
 
   a_rd_addr_range :
-  assert property (@(posedge i_clk) i_rd_en |-> (32'(i_rd_addr) < DEPTH))
+  assert property (@(posedge i_clk) (edge_seen_r && i_rd_en) |-> (32'(i_rd_addr) < DEPTH))
   else $error("read address %0d out of range", i_rd_addr);
 `endif
 
