@@ -138,7 +138,7 @@ The stages are listed below, counted from the clock on which a sample is at
 2.1 Context read-modify-write
 -----------------------------
 
-The context of a channel is held in a 535-bit row of the context table
+The context of a channel is held in a 536-bit row of the context table
 (section 2.2). The read is issued at the lookup stage and the updated context
 is registered at the end of the update stage, then written on the next clock.
 A sample of the same channel at distance 1 takes the context from the update
@@ -185,11 +185,14 @@ The context fields are listed below.
    * - ``seg_seen``, ``interval_seen``
      - 1 each
      - A segment of the run, or an interval of the track run, has ended
+   * - ``loop_sat``
+     - 1
+     - The segment is marked by a clamped loop term (section 6.2)
 
 The start sample needs no context. It writes a fresh one with the history
 cleared except for its own sample, delta equal to CFG_START_OFFSET minus one
 sample (the start sample itself never evaluates a chip), rate, correction and
-counters zero and the mode pull-in.
+counters zero, the mode pull-in and ``loop_sat`` clear.
 
 2.2 Tables
 ----------
@@ -211,7 +214,7 @@ are listed below.
    * - Context (``u_ctx_ram``)
      - Update stage, one clock later
      - Lookup stage, tracking samples, used at the update stage
-     - The context of section 2.1 (535)
+     - The context of section 2.1 (536)
      - 12
    * - Configuration (``u_cfg_ram``)
      - ``i_cfg_wr``, CFG_START_OFFSET, CFG_SPACING and CFG_INTERVAL_N, each
@@ -222,17 +225,17 @@ are listed below.
    * - DLL (``u_dll_table``)
      - ``glj_dll``
      - Lookup stage, tracking samples, used at the update stage
-     - ``gen`` (4), ``kind`` (1), ``unit_next`` (16), rate (24)
+     - ``gen`` (4), ``kind`` (1), ``unit_next`` (16), ``sat`` (1), rate (24)
      - 1
    * - FLL (``u_fll_table``)
      - ``i_fll_wr`` (glj_freq)
      - As DLL
-     - ``gen``, ``kind``, ``unit_next``, correction (32)
+     - ``gen``, ``kind``, ``unit_next``, ``sat``, correction (32)
      - 2
    * - Mode (``u_mode_table``)
      - ``i_mode_wr`` (glj_ctrl)
      - As DLL
-     - ``gen``, ``kind``, ``unit_next``, mode (1)
+     - ``gen``, ``kind``, ``unit_next``, ``sat`` (unused), mode (1)
      - 1
    * - Integrator (``u_integ_ram`` in glj_dll)
      - DLL update, two clocks after ``i_disc``
@@ -379,9 +382,10 @@ The last Horner step multiplies by mu/6 instead of dividing the coefficients
 by six, so the only inexact constant is 2^20/6. The largest difference from a
 double-precision evaluation seen in the tests is 1.3 LSB, with full-scale
 input. Because \|v\| <= 1.25 x 51154 < 2^16, the 18-bit clamp cannot act for
-16-bit input and ``chip.sat`` stays low. The clamp is kept so a wider input
-would be flagged rather than wrapped. The flag is per chip and glj_track
-collects it over the segment, so the context keeps none.
+16-bit input. The clamp is kept so a wider input would be flagged rather than
+wrapped. Its flag is per chip and is ORed into ``chip.sat`` with the
+segment's loop clamp mark (section 6.2). glj_track collects ``chip.sat`` over
+the segment.
 
 5. Segments, intervals and outputs
 ==================================
@@ -421,7 +425,8 @@ The output fields are listed below.
    * - ``chip.early``, ``prompt``, ``late``
      - E, P and L in input LSB
    * - ``chip.sat``
-     - One of the six values was clamped
+     - One of the six values was clamped, or the segment is marked by a
+       clamped loop term
 
 Note that the sample which applies an FLL entry still carries the old
 correction in ``fll_corr``. The new correction is carried from the next
@@ -475,7 +480,25 @@ The unit counts wrap at 2^16 and the matches compare modulo 2^16. Whether a
 segment or an interval has ended before is kept in ``seg_seen`` and
 ``interval_seen``, so the checks stay right after the wrap.
 
-6.2 DLL filter
+6.2 Loop clamp mark
+-------------------
+
+A DLL or FLL entry carries ``sat`` when its update clamped a loop term (I or
+r in glj_dll, R or C in glj_fll). The mark of the next segment is formed on
+the last chip of segment s and kept in ``loop_sat``:
+
+   loop_sat = (DLL hit and sat) or (FLL hit and sat) or (loop_sat and pull-in)
+
+where pull-in is the mode before the segment end's own mode update. Every
+chip of a segment carries the mark formed at the end of the segment before
+it, so an update from segment k marks segment k + 2, and a track FLL update
+from interval i marks the first segment of interval i + 2. A mark on a
+pull-in segment is held on every later pull-in segment and on the first
+track segment, so it reaches the run's first track record. A start clears
+it, and a table error leaves it unset for that entry. The mode entry's
+``sat`` is not used.
+
+6.3 DLL filter
 --------------
 
 glj_dll implements the interface specification (section 7.3) with D in
@@ -492,8 +515,11 @@ floored only where the rate is formed, because flooring every increment
 biases the integrator towards negative rates. The integrator is clamped to
 the same range as the rate to avoid windup. It restarts at zero on the first discriminator of a generation, and on
 a segment 0 unless that segment follows the channel's own segment 65535. The
-table write {gen, segment, seg_unit, r} leaves four clocks after the
-discriminator. The integrators and their tags are kept in the integrator
+table write {gen, segment, seg_unit, sat, r} leaves four clocks after the
+discriminator, with ``sat`` set when the update clamped I or r. A value that
+lands exactly on the limit is not a clamp. The clamp of I is flagged at the
+integrator stage and registered, and that of r at the output stage, so
+neither flag lengthens a path. The integrators and their tags are kept in the integrator
 table of section 2.2, whose recurrence (forwarding multiplexer, tag
 compares, a 45-bit add and the clamp) closes in one clock.
 
@@ -622,11 +648,19 @@ are listed below.
    * - interp_small
      - ``NUM_CHANNELS = 3``, track
      - Pass
+   * - interp_loop_sat
+     - ``chip.sat`` on every chip: FLL entries flagged at random in pull-in
+       and track with pull-in marks held into track, then two channels whose
+       DLL is driven into its clamp in track by full gains and a full-scale
+       discriminator
+     - Pass
    * - interp_dll
-     - glj_dll alone against the DLL rule of section 6.2, discriminators
+     - glj_dll alone against the DLL rule of section 6.3, discriminators
        of one to four channels on consecutive clocks (same-channel
        distances 1, 2 and 3, each over 1000 times), new generations, new
-       runs, unit jumps and the wrap, clamped values, reset under traffic
+       runs, unit jumps and the wrap, clamped values, reset under traffic.
+       Runs of three channels driven to both limits and held there, with
+       ``sat`` checked on every write (r alone, I alone, both, neither)
      - Pass
    * - interp_dll_macros
      - The same with the integrator table in register-file macros

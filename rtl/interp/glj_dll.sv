@@ -44,6 +44,10 @@ module glj_dll
     return RATE_W'(value);
   endfunction
 
+  function automatic logic rate_clamps(sum_t value);
+    return (value > RATE_MAX) || (value < RATE_MIN);
+  endfunction
+
   // ==========================================================================
   // Gain products
   // ==========================================================================
@@ -198,6 +202,7 @@ module glj_dll
   fine_t     integ_old;
   fine_t     integ_nxt;
   fine_sum_t integ_sum;
+  logic      integ_clamped;
   rate_t     integ_rate;
   sum_t      kp_term;
 
@@ -211,6 +216,7 @@ module glj_dll
   assign integ_sum = fine_sum_t'(integ_old) + fine_sum_t'(ki_product);
   assign integ_nxt   = (integ_sum > FINE_MAX) ? fine_t'(FINE_MAX) :
       (integ_sum < FINE_MIN) ? fine_t'(FINE_MIN) : fine_t'(integ_sum);
+  assign integ_clamped = (integ_sum > FINE_MAX) || (integ_sum < FINE_MIN);
   assign integ_rate = rate_t'(integ_nxt >>> KI_SHIFT);
 
   assign row_nxt = '{gen: disc.gen, unit_next: disc.seg_unit + 1'b1, integ: integ_nxt};
@@ -224,14 +230,17 @@ module glj_dll
   logic  [ GEN_W-1:0] sum_gen_r;
   logic  [UNIT_W-1:0] sum_unit_r;
   rate_t              integ_sum_r;
+  logic               integ_clamped_r;
   sum_t               kp_term_r;
+  sum_t               rate_sum;
 
   always_ff @(posedge i_clk) begin
-    sum_ch_r    <= disc.ch;
-    sum_gen_r   <= disc.gen;
-    sum_unit_r  <= disc.seg_unit;
-    integ_sum_r <= integ_rate;
-    kp_term_r   <= kp_term;
+    sum_ch_r        <= disc.ch;
+    sum_gen_r       <= disc.gen;
+    sum_unit_r      <= disc.seg_unit;
+    integ_sum_r     <= integ_rate;
+    integ_clamped_r <= integ_clamped;
+    kp_term_r       <= kp_term;
     if (!i_rst_n) begin
       sum_valid_r <= 1'b0;
     end else begin
@@ -239,12 +248,16 @@ module glj_dll
     end
   end
 
+  assign rate_sum = RATE_SUM_W'(integ_sum_r) + kp_term_r;
+
+  // Clamp of I or r, carried with the entry
   always_ff @(posedge i_clk) begin
     o_dll_wr.ch          <= sum_ch_r;
     o_dll_wr.entry.gen   <= sum_gen_r;
     o_dll_wr.entry.kind  <= UNIT_SEGMENT;
     o_dll_wr.entry.unit  <= sum_unit_r;
-    o_dll_wr.entry.value <= TABLE_VALUE_W'(clamp_rate(RATE_SUM_W'(integ_sum_r) + kp_term_r));
+    o_dll_wr.entry.sat   <= integ_clamped_r || rate_clamps(rate_sum);
+    o_dll_wr.entry.value <= TABLE_VALUE_W'(clamp_rate(rate_sum));
     if (!i_rst_n) begin
       o_dll_wr.valid <= 1'b0;
     end else begin

@@ -289,10 +289,11 @@ module glj_interp
   logic      fll_segment_expected;
   logic      fll_interval_expected;
   logic      fll_hit;
+  logic      loop_sat_nxt;
   logic      table_error;
   logic      unused_lookup;
 
-  assign unused_lookup = dll_lookup.interval_ok ^ mode_lookup.interval_ok;
+  assign unused_lookup = dll_lookup.interval_ok ^ mode_lookup.interval_ok ^ mode_lookup.sat;
 
   assign dll_expected = seg_last && ctx_in.seg_seen;
   assign dll_hit = dll_expected && dll_lookup.segment_ok &&
@@ -309,6 +310,12 @@ module glj_interp
        (fll_lookup.unit_next == ctx_in.interval_unit));
   assign table_error = (dll_expected && !dll_hit) ||
       ((fll_segment_expected || fll_interval_expected) && !fll_hit);
+
+  // Loop clamp mark of the next segment. A pull-in mark is held through
+  // pull-in and the first track segment, because pull-in segments make no
+  // record.
+  assign loop_sat_nxt = (dll_hit && dll_lookup.sat) || (fll_hit && fll_lookup.sat) ||
+      (ctx_in.loop_sat && !track);
 
   // Start offset less the start sample itself
   logic signed [TIME_W-1:0] start_delta;
@@ -350,6 +357,7 @@ module glj_interp
       ctx_nxt.seg_time         = '0;
       ctx_nxt.seg_seen         = 1'b0;
       ctx_nxt.interval_seen    = 1'b0;
+      ctx_nxt.loop_sat         = 1'b0;
     end else begin
       ctx_nxt.delta = delta_step;
       ctx_nxt.rate  = rate_nxt;
@@ -365,6 +373,7 @@ module glj_interp
       if (seg_last) begin
         ctx_nxt.seg_unit = ctx_in.seg_unit + 1'b1;
         ctx_nxt.seg_seen = 1'b1;
+        ctx_nxt.loop_sat = loop_sat_nxt;
       end
 
       if (fll_hit) begin
@@ -435,6 +444,7 @@ module glj_interp
     meta_r.interval_unit   <= ctx_in.interval_unit;
     meta_r.seg_in_interval <= ctx_in.seg_in_interval;
     meta_r.seg_time        <= ctx_nxt.seg_time;
+    meta_r.loop_sat        <= update_run && ctx_in.loop_sat;
 
     if (!i_rst_n) begin
       meta_valid_r <= 1'b0;
@@ -540,6 +550,11 @@ module glj_interp
   assign meta_out  = meta_d[DATAPATH_LATENCY-1];
   assign valid_out = meta_valid_d[DATAPATH_LATENCY-1];
 
+  // The sideband pipeline is not reset, so the mark is taken only with a valid output
+  logic loop_sat_out;
+
+  assign loop_sat_out = valid_out && meta_out.loop_sat;
+
   always_comb begin
     o_interp.valid                = valid_out;
     o_interp.sb                   = meta_out.sb;
@@ -555,7 +570,7 @@ module glj_interp
     o_interp.chip.interval_unit   = meta_out.interval_unit;
     o_interp.chip.seg_in_interval = meta_out.seg_in_interval;
     o_interp.chip.seg_time        = meta_out.seg_time;
-    o_interp.chip.sat             = sat[EARLY] || sat[PROMPT] || sat[LATE];
+    o_interp.chip.sat             = sat[EARLY] || sat[PROMPT] || sat[LATE] || loop_sat_out;
     o_interp.chip.early           = value[EARLY];
     o_interp.chip.prompt          = value[PROMPT];
     o_interp.chip.late            = value[LATE];

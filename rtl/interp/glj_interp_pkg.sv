@@ -97,6 +97,7 @@ package glj_interp_pkg;
     logic [SEG_TIME_W-1:0] seg_time;
     logic seg_seen;
     logic interval_seen;
+    logic loop_sat;
   } glj_interp_ctx_t;
 
   localparam int CTX_W = $bits(glj_interp_ctx_t);
@@ -110,6 +111,7 @@ package glj_interp_pkg;
     logic [GEN_W-1:0] gen;
     glj_unit_kind_e kind;
     logic [UNIT_W-1:0] unit;
+    logic sat;
     logic [TABLE_VALUE_W-1:0] value;
   } glj_interp_entry_t;
 
@@ -118,6 +120,7 @@ package glj_interp_pkg;
     logic segment_ok;
     logic interval_ok;
     logic [UNIT_W-1:0] unit_next;
+    logic sat;
     logic [TABLE_VALUE_W-1:0] value;
   } glj_interp_lookup_t;
 
@@ -145,6 +148,7 @@ package glj_interp_pkg;
     logic [UNIT_W-1:0] interval_unit;
     logic [INTERVAL_W-1:0] seg_in_interval;
     logic [SEG_TIME_W-1:0] seg_time;
+    logic loop_sat;
   } glj_interp_meta_t;
 
 endpackage

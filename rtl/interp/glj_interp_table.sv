@@ -26,6 +26,7 @@ module glj_interp_table
     logic [GEN_W-1:0] gen;
     glj_unit_kind_e kind;
     logic [UNIT_W-1:0] unit_next;
+    logic sat;
     logic [VALUE_W-1:0] value;
   } row_t;
 
@@ -46,6 +47,7 @@ module glj_interp_table
           gen: i_wr.entry.gen,
           kind: i_wr.entry.kind,
           unit_next: i_wr.entry.unit + 1'b1,
+          sat: i_wr.entry.sat,
           value: i_wr.entry.value[VALUE_W-1:0]
       };
 
@@ -105,6 +107,7 @@ module glj_interp_table
   assign o_lookup.segment_ok = tag_ok && (rd_row.kind == UNIT_SEGMENT);
   assign o_lookup.interval_ok = tag_ok && (rd_row.kind == UNIT_INTERVAL);
   assign o_lookup.unit_next = rd_row.unit_next;
+  assign o_lookup.sat = rd_row.sat;
   assign o_lookup.value = TABLE_VALUE_W'($signed(rd_row.value));
 
   // ==========================================================================

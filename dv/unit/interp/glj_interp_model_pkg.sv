@@ -51,6 +51,7 @@ package glj_interp_model_pkg;
     int gen;
     glj_unit_kind_e kind;
     longint unit;
+    bit sat;
     longint value;
   } model_entry_t;
 
@@ -71,6 +72,8 @@ package glj_interp_model_pkg;
     real value_i[3];
     real value_q[3];
     real tol[3];
+    bit loop_sat;
+    bit carried_sat;
     bit table_error;
   } interp_expect_t;
 
@@ -97,6 +100,11 @@ package glj_interp_model_pkg;
     longint seg_in_interval;
     longint mid_time;
 
+    // Loop clamp mark of the current segment, and whether it was only held
+    // over from pull-in
+    bit loop_sat;
+    bit carried_sat;
+
     model_entry_t entries[3];
 
     // DLL filter state
@@ -104,6 +112,8 @@ package glj_interp_model_pkg;
     bit dll_seen;
     int dll_gen;
     longint dll_unit;
+    bit integrator_clamped;
+    bit rate_clamped;
 
     function new();
       running  = 0;
@@ -126,6 +136,8 @@ package glj_interp_model_pkg;
       intervals = 0;
       seg_in_interval = 0;
       mid_time = 0;
+      loop_sat = 0;
+      carried_sat = 0;
     endfunction
 
     function void push_sample(glj_sample_t sample);
@@ -251,6 +263,7 @@ package glj_interp_model_pkg;
       chan.entries[table_kind].gen   = wr.entry.gen;
       chan.entries[table_kind].kind  = wr.entry.kind;
       chan.entries[table_kind].unit  = wr.entry.unit;
+      chan.entries[table_kind].sat   = wr.entry.sat;
       chan.entries[table_kind].value = longint'($signed(wr.entry.value));
     endfunction
 
@@ -259,6 +272,7 @@ package glj_interp_model_pkg;
       InterpChannel chan = channel[disc.ch];
       glj_table_wr_t wr;
       longint d;
+      longint fine;
       longint r;
       bit same_run;
       bit continues;
@@ -267,8 +281,12 @@ package glj_interp_model_pkg;
       continues = same_run && longint'(disc.seg_unit) == (chan.dll_unit + 1) % UNIT_MOD;
       if (!same_run || (disc.seg_unit == 0 && !continues)) chan.integrator = 0;
       // Integrator kept to 2^-44 sample per chip, floored when the rate is formed
-      chan.integrator = clamp_fine(chan.integrator + longint'(dll_ki) * d);
-      r = clamp((chan.integrator >>> 20) + ((longint'(dll_kp) * d) >>> 12));
+      fine = chan.integrator + longint'(dll_ki) * d;
+      chan.integrator = clamp_fine(fine);
+      r = (chan.integrator >>> 20) + ((longint'(dll_kp) * d) >>> 12);
+      chan.integrator_clamped = chan.integrator != fine;
+      chan.rate_clamped = clamp(r) != r;
+      r = clamp(r);
       chan.dll_seen = 1;
       chan.dll_gen = disc.gen;
       chan.dll_unit = disc.seg_unit;
@@ -277,6 +295,7 @@ package glj_interp_model_pkg;
       wr.entry.gen = disc.gen;
       wr.entry.kind = UNIT_SEGMENT;
       wr.entry.unit = disc.seg_unit;
+      wr.entry.sat = chan.integrator_clamped || chan.rate_clamped;
       wr.entry.value = TABLE_VALUE_W'(r);
       table_write(TABLE_DLL, wr);
       return wr;
@@ -360,14 +379,19 @@ package glj_interp_model_pkg;
             TIME48_MOD;
       end
       want.seg_time = chan.mid_time;
+      want.loop_sat = chan.loop_sat;
+      want.carried_sat = chan.carried_sat;
 
       rate_next = chan.rate;
       if (want.seg_last) begin
         bit to_track;
+        bit clamped;
         to_track = 0;
+        clamped = 0;
         if (segment >= 1) begin
           if (entry_matches(chan, TABLE_DLL, UNIT_SEGMENT, segment - 1)) begin
             rate_next = chan.entries[TABLE_DLL].value;
+            clamped |= chan.entries[TABLE_DLL].sat;
           end else begin
             want.table_error = 1;
           end
@@ -377,6 +401,7 @@ package glj_interp_model_pkg;
           if (fll_en && !chan.track) begin
             if (entry_matches(chan, TABLE_FLL, UNIT_SEGMENT, segment - 1)) begin
               chan.fll = chan.entries[TABLE_FLL].value;
+              clamped |= chan.entries[TABLE_FLL].sat;
             end else begin
               want.table_error = 1;
             end
@@ -387,6 +412,7 @@ package glj_interp_model_pkg;
             if (fll_en && chan.intervals >= 1) begin
               if (entry_matches(chan, TABLE_FLL, UNIT_INTERVAL, chan.intervals - 1)) begin
                 chan.fll = chan.entries[TABLE_FLL].value;
+                clamped |= chan.entries[TABLE_FLL].sat;
               end else begin
                 want.table_error = 1;
               end
@@ -401,6 +427,12 @@ package glj_interp_model_pkg;
           chan.intervals = 0;
           chan.seg_in_interval = 0;
         end
+
+        // A clamped update marks the segment it takes effect from. A mark on
+        // a pull-in segment is held on every later pull-in segment and on the
+        // first track segment.
+        chan.carried_sat = !clamped && chan.loop_sat && !want.track;
+        chan.loop_sat = clamped || chan.carried_sat;
       end
 
       chan.rate = rate_next;

@@ -23,6 +23,12 @@ package glj_interp_tb_pkg;
   localparam real PI = 3.14159265358979323846;
   localparam real BIAS_LIMIT = 0.002;
 
+  // Full gains and a full-scale discriminator clamp the DLL integrator from
+  // the 1025th update. The discriminator alternates in sign after this many
+  // segments, so only every other update clamps.
+  localparam int CLAMP_SEGMENTS = 1100;
+  localparam int CLAMP_CYCLES = 1_300_000;
+
   // ==========================================================================
   // Stimulus settings
   // ==========================================================================
@@ -46,6 +52,10 @@ package glj_interp_tb_pkg;
     int unsigned min_length;
     int unsigned max_length;
     int unsigned acquire_percent;
+    int track_min;
+    int track_max;
+    int unsigned fll_sat_percent;
+    bit clamp_drive;
     bit want_track;
     bit want_errors;
 
@@ -69,7 +79,7 @@ package glj_interp_tb_pkg;
     }
     constraint c_disc {constant_disc inside {[-20000 : 20000]};}
     constraint c_track {
-      want_track -> track_segment inside {[1 : 3]};
+      want_track -> track_segment inside {[track_min : track_max]};
       !want_track -> track_segment == -1;
     }
     constraint c_errors {
@@ -195,6 +205,13 @@ package glj_interp_tb_pkg;
     int ctx_writes_seen;
     int track_chips_seen;
     int intervals_seen;
+    int pullin_sat_chips;
+    int carried_sat_chips;
+    int track_sat_chips;
+    int track_clear_chips;
+    int dll_sat_writes;
+    int unsigned fll_sat_percent;
+    bit clamp_drive;
     int distance_seen[4];
     int last_channel[3];
 
@@ -300,6 +317,17 @@ package glj_interp_tb_pkg;
       run_plan.min_length = track_scenario() ? 4000 : 600;
       run_plan.max_length = track_scenario() ? 9000 : 4000;
       run_plan.acquire_percent = allow_acquire ? 15 : 0;
+      run_plan.track_min = 1;
+      run_plan.track_max = 3;
+      run_plan.fll_sat_percent = fll_sat_percent;
+      run_plan.clamp_drive = clamp_drive;
+      // Longer pull-in, so a pull-in mark is held over several segments
+      if (scenario == "loop_sat") begin
+        run_plan.min_length = clamp_drive ? 700_000 : 8000;
+        run_plan.max_length = clamp_drive ? 700_000 : 16000;
+        run_plan.track_min  = clamp_drive ? 1 : 4;
+        run_plan.track_max  = clamp_drive ? 3 : 8;
+      end
       run_plan.want_track = track_scenario() ||
           (scenario == "random" && $urandom_range(3, 0) == 0);
       run_plan.want_errors = (scenario == "tables");
@@ -501,6 +529,9 @@ package glj_interp_tb_pkg;
       disc_word.seg_unit = out.chip.seg_unit;
       if (ch.use_rrc) begin
         disc_word.disc = DISC_W'(rrc_disc(ch));
+      end else if (ch.plan.clamp_drive) begin
+        disc_word.disc = (segment < CLAMP_SEGMENTS || segment % 2 == 0) ?
+            DISC_W'(32767) : DISC_W'(-32768);
       end else if (ch.plan.constant_rate) begin
         disc_word.disc = DISC_W'(ch.plan.constant_disc);
       end else begin
@@ -511,6 +542,8 @@ package glj_interp_tb_pkg;
       wr.valid = 1'b1;
       wr.ch = out.sb.ch;
       wr.entry.gen = out.sb.gen;
+      wr.entry.sat = (ch.plan.fll_sat_percent != 0) &&
+          ($urandom_range(99, 0) < ch.plan.fll_sat_percent);
       wr.entry.value = ch.use_rrc ? '0 : $urandom();
       if (out.chip.loop_mode == LOOP_PULLIN) begin
         if (segment == ch.plan.track_segment) begin
@@ -518,6 +551,7 @@ package glj_interp_tb_pkg;
           mode_entry = wr;
           mode_entry.entry.kind = UNIT_SEGMENT;
           mode_entry.entry.unit = out.chip.seg_unit;
+          mode_entry.entry.sat = 1'b0;
           mode_entry.entry.value = TABLE_VALUE_W'(LOOP_TRACK);
           schedule(TABLE_MODE, '0, mode_entry);
         end
@@ -638,7 +672,11 @@ package glj_interp_tb_pkg;
       if (want.seg_last) begin
         check_field(where, "seg_time", longint'(out.chip.seg_time), want.seg_time);
       end
-      check_field(where, "sat", longint'(out.chip.sat), 0);
+      check_field(where, "sat", longint'(out.chip.sat), longint'(want.loop_sat));
+      if (!want.track && want.loop_sat) pullin_sat_chips++;
+      if (want.track && want.carried_sat) carried_sat_chips++;
+      if (want.track && want.loop_sat && !want.carried_sat) track_sat_chips++;
+      if (want.track && !want.loop_sat) track_clear_chips++;
       check_point(where, "early", out.chip.early, want.value_i[EARLY], want.value_q[EARLY],
                   want.tol[EARLY]);
       check_point(where, "prompt", out.chip.prompt, want.value_i[PROMPT], want.value_q[PROMPT],
@@ -725,6 +763,8 @@ package glj_interp_tb_pkg;
       check_field(where, "unit", longint'(vif.dll_wr.entry.unit), longint'(want.entry.unit));
       check_field(where, "rate", longint'($signed(vif.dll_wr.entry.value)), longint'($signed(
                   want.entry.value)));
+      check_field(where, "sat", longint'(vif.dll_wr.entry.sat), longint'(want.entry.sat));
+      if (want.entry.sat) dll_sat_writes++;
       result.check(vif.dll_wr == want, $sformatf("%s: entry differs", where));
     endfunction
 
@@ -841,7 +881,7 @@ package glj_interp_tb_pkg;
     endtask
 
     function bit track_scenario();
-      return scenario inside {"track", "interval_n"};
+      return scenario inside {"track", "interval_n", "loop_sat"};
     endfunction
 
     task run_cycles(longint cycles);
@@ -961,6 +1001,61 @@ package glj_interp_tb_pkg;
       $display("worst E/L bias %.5f chip", worst);
     endtask
 
+    function void clear_sat_counts();
+      pullin_sat_chips  = 0;
+      carried_sat_chips = 0;
+      track_sat_chips   = 0;
+      track_clear_chips = 0;
+      dll_sat_writes    = 0;
+    endfunction
+
+    function void report_sat_counts(string part);
+      $display("%s: marked chips %0d pull-in, %0d held into track, %0d track, %0d track unmarked",
+               part, pullin_sat_chips, carried_sat_chips, track_sat_chips, track_clear_chips);
+      $display("%s: %0d clamped DLL updates", part, dll_sat_writes);
+    endfunction
+
+    // Loop clamp marks on the chips. FLL entries are flagged at random while
+    // the DLL stays far from its clamp, then the DLL is driven into it.
+    task scenario_loop_sat();
+      allow_acquire   = 0;
+      active_channels = (num_channels < 4) ? num_channels : 4;
+      fll_sat_percent = 25;
+      if (!phase.randomize() with {
+            interval_n == 2;
+            dll_kp < 4096;
+            dll_ki < 4096;
+          })
+        $fatal(1, "phase randomize failed");
+      apply_phase();
+      clear_sat_counts();
+      run_cycles(150_000);
+      drain();
+      report_sat_counts("FLL entries");
+      if (fll_en) begin
+        result.check(pullin_sat_chips > 1000 && carried_sat_chips > 200 && track_sat_chips > 1000,
+                     "FLL entry marks not all seen");
+      end
+      result.check(track_clear_chips > 1000, "too few unmarked track chips");
+
+      fll_sat_percent = 0;
+      clamp_drive = 1;
+      active_channels = (num_channels < 2) ? num_channels : 2;
+      phase.interval_n = 3;
+      phase.dll_kp = 65535;
+      phase.dll_ki = 65535;
+      phase.idle_percent = 0;
+      apply_phase();
+      clear_sat_counts();
+      run_cycles(CLAMP_CYCLES);
+      drain();
+      clamp_drive = 0;
+      report_sat_counts("DLL clamp");
+      result.check(dll_sat_writes > 500, $sformatf("only %0d clamped DLL updates", dll_sat_writes));
+      result.check(track_sat_chips > 100_000 && track_clear_chips > 100_000,
+                   "DLL clamp marks not all seen");
+    endtask
+
     // ==========================================================================
     // Setup
     // ==========================================================================
@@ -996,6 +1091,9 @@ package glj_interp_tb_pkg;
       ctx_writes_seen = 0;
       track_chips_seen = 0;
       intervals_seen = 0;
+      clear_sat_counts();
+      fll_sat_percent = 0;
+      clamp_drive = 0;
       distance_seen = '{default: 0};
       last_channel = '{default: -1};
       pattern_weights = '{6, 2, 1, 1, 1};
@@ -1008,6 +1106,7 @@ package glj_interp_tb_pkg;
 
     task run(string test_scenario);
       scenario = test_scenario;
+      if (scenario inside {"random", "runs", "tables"}) fll_sat_percent = 10;
       vif.loop_cfg = '0;
       vif.loop_cfg.interval_n = 1;
       do_reset();
@@ -1050,6 +1149,9 @@ package glj_interp_tb_pkg;
         end
         "interval_n": begin
           scenario_interval_n();
+        end
+        "loop_sat": begin
+          scenario_loop_sat();
         end
         "bias": begin
           scenario_bias({8, 16, 32}, {10000, 4800, 2000});

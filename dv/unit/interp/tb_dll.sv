@@ -16,6 +16,14 @@ module tb_dll;
   localparam int MIN_DISTANCE_HITS = 1000;
   localparam int DISTANCES = 3;
 
+  // Clamp runs: a full-scale discriminator of each sign, long enough for I
+  // to cross its whole range (2048 updates at full gain), then a small tail
+  localparam int CLAMP_CHANNELS = 3;
+  localparam int CLAMP_RISE = 1100;
+  localparam int CLAMP_FALL = 3200;
+  localparam int CLAMP_HOLD = 3300;
+  localparam int CLAMP_STEPS = 3400;
+
   // Half a clock after the driving edge to the sampling edge
   localparam int OBSERVE_DELAY = LATENCY + 1;
 
@@ -106,6 +114,8 @@ module tb_dll;
   logic       [UNIT_W-1:0] channel_unit  [NUM_CHANNELS];
   int                      last_disc     [NUM_CHANNELS];
   int                      distance_count[ DISTANCES+1];
+  int                      clamp_step    [NUM_CHANNELS];
+  int                      clamp_count   [         4];
 
   function automatic void reset_channels();
     model.reset();
@@ -161,6 +171,67 @@ module tb_dll;
     disc <= word;
   endtask
 
+  // Clamp run update of one channel: I and r driven to +limit, then to
+  // -limit, then held there by a zero discriminator, then small values
+  function automatic logic signed [DISC_W-1:0] clamp_disc(int step);
+    if (step < CLAMP_RISE) return DISC_W'(32767);
+    if (step < CLAMP_FALL) return DISC_W'(-32768);
+    if (step < CLAMP_HOLD) return '0;
+    return DISC_W'($urandom_range(4) - 2);
+  endfunction
+
+  task automatic drive_clamp_cycle();
+    glj_disc_t word;
+    int ch;
+    int category;
+    word = '0;
+    ch = $urandom_range(CLAMP_CHANNELS - 1);
+    if (clamp_step[ch] >= CLAMP_STEPS) begin
+      for (ch = 0; ch < CLAMP_CHANNELS; ch++) begin
+        if (clamp_step[ch] < CLAMP_STEPS) break;
+      end
+    end
+    if (ch < CLAMP_CHANNELS) begin
+      word.valid       = 1'b1;
+      word.ch          = CH_W'(ch);
+      word.gen         = channel_gen[ch];
+      word.seg_unit    = channel_unit[ch];
+      word.disc        = clamp_disc(clamp_step[ch]);
+      channel_unit[ch] = channel_unit[ch] + 1'b1;
+      clamp_step[ch]++;
+      if (cycle - last_disc[ch] <= DISTANCES) begin
+        distance_count[cycle-last_disc[ch]]++;
+      end
+      last_disc[ch] = cycle;
+      expected.push_back('{wr: model.dll_update(word), cycle: cycle});
+      category = 2 * int'(model.channel[ch].rate_clamped) +
+          int'(model.channel[ch].integrator_clamped);
+      clamp_count[category]++;
+    end
+    disc <= word;
+  endtask
+
+  // One clamp run per channel under the given gains
+  task automatic clamp_trial(int unsigned kp, int unsigned ki);
+    @(posedge clk);
+    disc <= '0;
+    repeat (LATENCY + 2) @(posedge clk);
+    dll_kp <= 16'(kp);
+    dll_ki <= 16'(ki);
+    model.dll_kp = int'(kp);
+    model.dll_ki = int'(ki);
+    for (int ch = 0; ch < CLAMP_CHANNELS; ch++) begin
+      channel_gen[ch]  = channel_gen[ch] + 1'b1;
+      channel_unit[ch] = '0;
+      clamp_step[ch]   = 0;
+    end
+    while (clamp_step[0] < CLAMP_STEPS || clamp_step[1] < CLAMP_STEPS ||
+           clamp_step[2] < CLAMP_STEPS) begin
+      @(posedge clk);
+      drive_clamp_cycle();
+    end
+  endtask
+
   // ==========================================================================
   // Checks
   // ==========================================================================
@@ -180,6 +251,7 @@ module tb_dll;
         result.compare("kind", dll_wr.entry.kind, item.wr.entry.kind);
         result.compare("segment", dll_wr.entry.unit, item.wr.entry.unit);
         result.compare("rate", dll_wr.entry.value, item.wr.entry.value);
+        result.compare("saturation", dll_wr.entry.sat, item.wr.entry.sat);
       end
     end
     if (rst_n && (expected.size() != 0) && (cycle - expected[0].cycle > OBSERVE_DELAY)) begin
@@ -205,6 +277,7 @@ module tb_dll;
     for (int distance = 0; distance <= DISTANCES; distance++) begin
       distance_count[distance] = 0;
     end
+    clamp_count = '{default: 0};
     disc   = '0;
     dll_kp = '0;
     dll_ki = '0;
@@ -242,10 +315,20 @@ module tb_dll;
       end
     end
 
+    // Clamps of r alone and of both under full gains, of I alone without KP
+    trial_index = TRIALS;
+    clamp_trial(65535, 65535);
+    trial_index = TRIALS + 1;
+    clamp_trial(0, 65535);
+
     @(posedge clk);
     disc <= '0;
     repeat (LATENCY + 4) @(posedge clk);
     result.check(expected.size() == 0, $sformatf("%0d DLL writes missing", expected.size()));
+    $display("clamp runs: %0d updates unclamped, %0d I only, %0d r only, %0d both",
+             clamp_count[0], clamp_count[1], clamp_count[2], clamp_count[3]);
+    result.check(clamp_count[0] > 1000 && clamp_count[1] > 100 && clamp_count[2] > 100 &&
+                     clamp_count[3] > 100, "clamp runs miss a kind of update");
     for (int distance = 1; distance <= DISTANCES; distance++) begin
       $display("same-channel discriminators at distance %0d: %0d", distance,
                distance_count[distance]);

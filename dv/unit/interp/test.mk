@@ -9,6 +9,7 @@ INTERP_FILES := $(INTERP_DIR)/files.f $(INTERP_DIR)/tb_interp.sv
 TESTS += interp_random interp_runs interp_tables interp_track interp_interval_n interp_bias
 TESTS += interp_bias_narrow
 TESTS += interp_nofll interp_macros interp_small interp_dll interp_dll_macros
+TESTS += interp_loop_sat
 
 # ============================================================================
 # Default build
@@ -39,6 +40,12 @@ interp_interval_n_TOP := tb_interp
 interp_interval_n_FILES := $(INTERP_FILES)
 interp_interval_n_SEED := 112
 interp_interval_n_ARGS := +scenario=interval_n
+
+# Loop clamp marks from the FLL entries and from the DLL driven into its clamp
+interp_loop_sat_TOP := tb_interp
+interp_loop_sat_FILES := $(INTERP_FILES)
+interp_loop_sat_SEED := 113
+interp_loop_sat_ARGS := +scenario=loop_sat
 
 # ============================================================================
 # Early-late bias on a noise-free pilot
