@@ -1189,12 +1189,12 @@ whole, REC_DROPPED counts it and the record-dropped cause is raised.
 While TREADY of ``m_axis_rec`` is held high, the first word of a record is
 presented within a bound counted from the event that completes it, with every
 channel running and even with the record FIFO full at that event. The bound is
-600 clocks from the sample n_c that evaluates the last chip of the interval for
-a track record, 410 clocks from the sample n_c for a track or lock-lost event,
-and 140 clocks for a started, start-refused or stopped event, counted from the
-start sample, the sample that refuses the start (section 5.3) or the APB clock of the
-STOP. No bound is given for an acquisition record, because its search can
-wait behind the searches of other channels (section 11.1).
+600 clocks from the sample n_c that evaluates the last chip of the interval
+for a track record, 410 clocks from the sample n_c for a track or lock-lost
+event, and 140 clocks for a started, start-refused or stopped event, counted
+from the start sample, the sample that refuses the start (section 5.3) or the
+APB clock of the STOP. No bound is given for an acquisition record, because
+its search can wait behind the searches of other channels (section 11.1).
 
 .. list-table:: Track record, word 0
    :header-rows: 1
@@ -1260,20 +1260,21 @@ channel to lost produces no track record, because its result arrives after
 the lock decision and carries the old generation.
 
 The saturation bit of a track record is set when, in a segment of the
-interval, a chip value V (section 6.1), a derotated component (section 6.3)
-or a component of a correlation sum (section 6.4) was saturated, when a
-segment of the interval is marked by a clamped loop term, and when the
-interval's own F_N was limited (section 7.4) or its residual quotient was
-limited (section 7.5). With 16-bit samples V, the derotated components and
-the sums are never saturated. The loop terms are the DLL integrator I and
-rate r (section 7.3) and the FLL drift R and correction C (section 7.4). An
-update that clamps one of them marks the segment from whose first chip it
-takes effect: segment j + 2 for an update from segment j, the first segment
-of interval k + 2 for a track FLL update from interval k. A mark made in
-pull-in is kept on every later segment of pull-in and on the first segment
-of track, so the run's first track record carries it. A run that ends
-before track has no track record, and a clamp made in its pull-in is not
-reported.
+interval, a chip value V (section 6.1), a derotated component (section 6.3) or
+a component of a correlation sum (section 6.4) was saturated, when a segment
+of the interval is marked by a clamped loop term, and when the interval's own
+F_N was limited (section 7.4) or its residual quotient was limited (section
+7.5). With 16-bit samples V, the derotated components and the sums are never
+saturated. The loop terms are the DLL integrator I and rate r (section 7.3)
+and the FLL drift R and correction C (section 7.4). An update that clamps one
+of them marks the segment from whose first chip it takes effect: segment j + 2
+for an update from segment j, the first segment of interval k + 2 for a track
+FLL update from interval k. A term that lands exactly on its limit is not
+clamped. The pull-in FLL update from the segment that takes the channel to
+track is never applied and marks nothing. A mark made in pull-in is kept on
+every later segment of pull-in and on the first segment of track, so the run's
+first track record carries it. A run that ends before track has no track
+record, and a clamp made in its pull-in is not reported.
 
 The code phase has a resolution of 2^-16 chip, and rho is computed to within
 2^-10 chip of its formula. The record's phi_rec lies within 2^-10 + 2^-16
