@@ -88,6 +88,10 @@ unit in the build flow, section 7.2.
   a PI loop with gains per block length, a step update above 2 dB, fast
   attack on saturation with a clip term, block realignment after a large
   correction, and gain words that carry their apply index.
+- Clamps of the DLL and FLL loop terms and of the interval's FLL error and
+  timing residual set the saturation bit of the track record, and a clamp of
+  the AGC integrator sets a per-channel flag in CH_AGC_GAIN and raises the
+  saturation interrupt.
 - APB4 registers with at most one wait state, a level interrupt and 128-bit
   measurement records (track, event and acquisition records).
 - Synchronous active-low reset, after which every channel is idle and every
@@ -314,11 +318,9 @@ the suite and are listed in `dv/known_failures.txt`.
   below about 50,000 cells together on the 24 GB machine, and each of the
   two largest units needs a run of its own (build flow, sections 6.3 and
   6.4).
-- The limit of the timing-residual quotient, ±(4 − 2^-22), the limit of the
-  track FLL error and the saturation of the FLL's correction and drift terms
-  set no flag in the records, although the requirements ask for a flag on
-  every saturating accumulator (interface specification, sections 7.4, 7.5
-  and 10).
+- A clamp of a DLL or FLL loop term made in pull-in reaches only the run's
+  first track record, so a run that is lost before track reports it nowhere
+  (interface specification, section 10).
 - Mutant m01 of `make mutants` is waived, because slang refuses the
   zero-length arrays of the mutated half-band, so eqy cannot read it
   (verification, section 7).
