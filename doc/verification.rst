@@ -193,7 +193,14 @@ the point is then settled in the specification.
    * - Saturation cause
      - Raised by full-scale input, which is both an AGC block with more than
        ``AGC_SAT_LIMIT`` full-scale values and a track interval with clipped
-       input. The test drives both and expects the cause.
+       input. The test drives both and expects the cause. A loop block whose
+       J is clamped also raises it, which ``top_agc_integrator_sat`` checks.
+   * - Clamp of a loop term, of J, of F_N or of the residual quotient
+     - An update whose value before the limit lies outside the range. A value
+       that lands exactly on the limit is not a clamp.
+   * - F_N limit with FLL_EN = 0
+     - Not settled, because there is no FLL update. The saturation flag of an
+       interval whose F_N lies near or beyond the limit is not compared.
    * - ``IRQ_RAW``, ``IRQ_STATUS``
      - Start refused and lock lost are predicted, with ``IRQ_STATUS`` masked
        by ``IRQ_ENABLE``. The other causes are checked by the ``irq`` and
@@ -284,8 +291,10 @@ arithmetic.
      - Exact, unless the residual lies within T_N + B_k of
        ``FREQ_LOCK_THRESHOLD`` (section 3.2)
    * - Saturation flag
-     - Zero, checked while every input component of the interval stays
-       below 16,384
+     - Exact, checked while every input component of the interval stays
+       below 16,384. Not compared when a clamped loop term, F_N or the
+       residual quotient of the interval lies within its bound (below) of
+       the limit
    * - Reserved bits
      - Zero
 
@@ -300,6 +309,18 @@ A decision taken within the magnitude tolerance of ``LOCK_THRESHOLD``, an
 unwrap residual within 1e-4 turn of half a turn and a pull-in frequency error
 at half a turn are reported by the model after the test, because the design
 may decide them the other way.
+
+The model sets the saturation flag of a record when a clamp of the DLL
+integrator or rate or of the FLL drift or correction marks one of the
+interval's segments, and when the interval's own F_N or residual quotient is
+limited. A clamp marks the segment from which its update takes effect, and
+the marks of pull-in are carried to the first track segment. The flag is left
+open when the model's value lies close to its limit: within 64 segments'
+worth of the discriminator tolerance times ``DLL_KI`` for the DLL integrator
+(with ``DLL_KP`` times that tolerance added for the rate), within the FLL
+bound B_k of section 3.2 for the drift and the correction, within T_N + 1 for
+F_N and within 1/64 for the quotient. The discriminator tolerance follows
+from the magnitude tolerance of the early and late sums.
 
 The interval that ends on the segment that takes the channel to lost writes
 no record. No test makes a track record from an all-zero input, because the
@@ -812,6 +833,45 @@ The tests below run in ``make test`` on seed 1. Every test uses
        sign, in round robin to three track records each. Most channels sit
        at a prompt magnitude near 8 with rho of 1 to 2 chips. Every code
        phase must lie within 2^-10 + 2^-16 chip of the model's phi_rec.
+   * - ``top_agc_integrator_sat``
+     - default
+     - Channel 9 alone, one sample per clock, with a pilot whose block
+       levels are first measured with the gain held at zero.
+       ``AGC_BLOCK_LOG2`` = 7, ``AGC_KP`` = 16, ``AGC_KI`` = 65,535, gain
+       limits -2,000 and 0, and ``AGC_SETPOINT`` about 110 above the
+       measured level, so every block is a loop block, g stays at 0 and J
+       clamps after about 1,230 blocks. ``CH_AGC_GAIN`` [16] and the
+       saturation cause in ``IRQ_RAW`` must be clear four blocks before the
+       model's clamp and set four blocks after it. The flag must stay set
+       while the AGC is disabled and clear after the next enable.
+   * - ``top_rho_limit``
+     - default
+     - ``INTERVAL_N`` = 4, ``LOCK_TRACK`` = 1, ``LOCK_THRESHOLD`` = 1, both
+       DLL gains zero and ``CH_SPACING`` = 32. Three channels with pilots of
+       1,000 LSB in noise of 20 LSB, started 0, 1 and 0.9 chip off the code
+       phase, six track records each. The channels off the code phase must
+       have records whose residual quotient is limited, with the saturation
+       flag set as the model predicts, and the channel on it none.
+   * - ``top_dll_clamp``
+     - default
+     - ``INTERVAL_N`` = 100, ``DLL_KP`` = 2,048, ``DLL_KI`` = 65,535 and
+       ``CH_SPACING`` = 32. Channel 21 alone at Ec/N0 30 dB with a code
+       Doppler ramped by 3 x 2^-16 sample per chip each segment, which the
+       DLL follows with a discriminator near 0.4 until its rate clamps at
+       about segment 2,730. The ramp goes on for six more segments and is
+       then held at 0.1248 sample per chip for 300 segments, which the
+       channel tracks. The model decides which records carry the flag, and
+       at least one must, after at least one without it.
+   * - ``top_fn_limit``
+     - default
+     - All FLL gains zero and ``LOCK_THRESHOLD`` = 1. Channel 27 alone at
+       Ec/N0 30 dB with its carrier ramped from the track decision by 0.01
+       turn per segment each segment up to 1.1 turns per segment. The phase
+       unwrap follows the ramp up to the prompt's null at one turn per
+       segment and slips there, and the intervals around the slip have a
+       slope above one turn per segment. Their records must carry the
+       saturation flag, as the model predicts, after at least one record
+       without it.
 
 ``top_cmd_report_race`` bounds the switch of start events and track
 decisions against their ``CH_STATUS`` change from below only. A STOP one

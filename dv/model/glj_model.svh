@@ -402,6 +402,7 @@ class glj_model;
     for (int ch = 0; ch < num_channels; ch++) begin
       if (data[IRQ_START_REFUSED]) chan[ch].irq_start_refused = 0;
       if (data[IRQ_LOCK_LOST]) chan[ch].irq_lock_lost = 0;
+      if (data[IRQ_SATURATION]) chan[ch].agc.irq_saturation = 0;
     end
   endfunction
 

@@ -30,6 +30,8 @@ class glj_model_agc;
   int unsigned block_number;
   real gain;
   real integrator;
+  bit integrator_sat;
+  bit irq_saturation;
   bit realign;
   int unsigned realign_index;
   int unsigned skipped;
@@ -41,6 +43,7 @@ class glj_model_agc;
     ch = channel;
     enabled = 0;
     realign = 0;
+    irq_saturation = 0;
     close_calls = 0;
   endfunction
 
@@ -59,6 +62,7 @@ class glj_model_agc;
     block_number = 0;
     gain = 0.0;
     integrator = 0.0;
+    integrator_sat = 0;
     realign = 0;
     skipped = 0;
     blocks.delete();
@@ -94,6 +98,14 @@ class glj_model_agc;
     change = int'(block.error) - clip;
     if (change > -block.attack_step) change = -block.attack_step;
     return change;
+  endfunction
+
+  // Loop block whose integrator leaves its 18 integer bits
+  static function bit integrator_clamps(real integrator_in, glj_agc_block block);
+    real next;
+    if (block.attack || block.step) return 0;
+    next = integrator_in + real'(block.ki) * block.error / AGC_KI_SCALE;
+    return next < -AGC_INTEGRATOR_LIMIT || next > AGC_INTEGRATOR_LIMIT - 1.0 / AGC_KI_SCALE;
   endfunction
 
   // One update: attack, step or the PI loop, then the gain limits
@@ -181,6 +193,9 @@ class glj_model_agc;
     block.gain_min = cfg.gain_min;
     block.gain_max = cfg.gain_max;
     check_boundary(block, block.level);
+    block.integrator_clamped = integrator_clamps(integrator, block);
+    if (block.integrator_clamped) integrator_sat = 1;
+    if (block.attack || block.integrator_clamped) irq_saturation = 1;
     gain = loop_step(gain, integrator, block);
     block.gain = gain;
     block.integrator = integrator;

@@ -127,6 +127,21 @@ class glj_model_channel;
   real fll_table[longint];
   real rate_now;
 
+  // Saturation marks by segment, 1 when certain and 0 when the design's
+  // term may lie on the other side of its limit
+  bit sat_mark[longint];
+  bit pullin_mark;
+  bit pullin_open;
+
+  // Bound of the design's DLL integrator against the model's, as a number
+  // of segments of the discriminator's tolerance. The loop pulls the two
+  // together, so the difference does not grow with the run. Once the
+  // model's clamped excess has passed the bound the design's integrator is
+  // at the limit too, and the two stay equal while it is held there.
+  localparam real DLL_DOUBT_SEGMENTS = 64.0;
+  real dll_excess;
+  bit dll_pinned;
+
   // Bound of the design's FLL correction against the model's
   int unsigned spread_sources;
   glj_model_spread spread_drift;
@@ -140,6 +155,8 @@ class glj_model_channel;
   longint track_first;
   real interval_fll;
   real interval_peak;
+  bit interval_mark;
+  bit interval_open;
   real seg_phase[$];
   real seg_prompt[$];
   real seg_coherent[$];
@@ -181,6 +198,7 @@ class glj_model_channel;
     ring_clock.delete();
     gain_taken.delete();
     agc.disable_loop();
+    agc.irq_saturation = 0;
     records.delete();
     run_close_calls = close_calls;
     status_restart();
@@ -641,6 +659,11 @@ class glj_model_channel;
     rate_table.delete();
     fll_table.delete();
     rate_now = 0.0;
+    sat_mark.delete();
+    pullin_mark = 0;
+    pullin_open = 0;
+    dll_excess = 0.0;
+    dll_pinned = 0;
     track_decided = 0;
     track_first = 0;
     clear_interval();
@@ -669,6 +692,8 @@ class glj_model_channel;
     seg_chip.delete();
     seg_last_index.delete();
     interval_peak = 0.0;
+    interval_mark = 0;
+    interval_open = 0;
   endfunction
 
   // ==========================================================================
@@ -811,14 +836,26 @@ class glj_model_channel;
     // Discriminator from the 16-bit magnitudes, DLL in its fixed point
     begin
       real disc_lsb;
+      real disc_spread;
+      real integrator_spread;
+      real rate_raw;
       disc = (mag_late + mag_early > 0.0) ? (mag_late - mag_early) / (mag_late + mag_early) : 0.0;
       disc_lsb = (disc < 0.0) ? -$floor(-disc * 32768.0 + 0.5) : $floor(disc * 32768.0 + 0.5);
       disc_lsb = clamp(disc_lsb, -32768.0, 32767.0);
-      dll_integrator = clamp(dll_integrator + real'(loop.dll_ki) * disc_lsb / 17592186044416.0,
-                             -RATE_LIMIT, RATE_LIMIT);
-      rate = clamp(($floor(dll_integrator * 16777216.0) +
-                    $floor(real'(loop.dll_kp) * disc_lsb / 4096.0)) / 16777216.0,
-                   -RATE_LIMIT, RATE_LIMIT);
+      disc_spread = 1.0;
+      if (mag_late + mag_early > 0.0) begin
+        disc_spread += 65536.0 * (mag_tolerance(mag_late) + mag_tolerance(mag_early))
+            / (mag_late + mag_early);
+      end
+      integrator_spread = dll_pinned ? 0.0 :
+          DLL_DOUBT_SEGMENTS * real'(loop.dll_ki) * disc_spread / 17592186044416.0;
+      dll_clamp_integrator(seg + 2, real'(loop.dll_ki) * disc_lsb / 17592186044416.0,
+                           real'(loop.dll_ki) * disc_spread / 17592186044416.0);
+      rate_raw = ($floor(dll_integrator * 16777216.0) +
+                  $floor(real'(loop.dll_kp) * disc_lsb / 4096.0)) / 16777216.0;
+      mark_limit(seg + 2, rate_raw, RATE_LIMIT, integrator_spread +
+                 (real'(loop.dll_kp) * disc_spread / 4096.0 + 2.0) / 16777216.0);
+      rate = clamp(rate_raw, -RATE_LIMIT, RATE_LIMIT);
     end
     rate_table[seg+2] = rate;
 
@@ -840,6 +877,22 @@ class glj_model_channel;
 
     in_track = track_decided && seg >= track_first;
 
+    // Marks of pull-in segments carried to the first track segment
+    if (sat_mark.exists(seg)) begin
+      if (in_track) begin
+        if (sat_mark[seg]) interval_mark = 1;
+        else interval_open = 1;
+      end else begin
+        if (sat_mark[seg]) pullin_mark = 1;
+        else pullin_open = 1;
+      end
+      sat_mark.delete(seg);
+    end
+    if (in_track && seg == track_first) begin
+      if (pullin_mark) interval_mark = 1;
+      if (pullin_open) interval_open = 1;
+    end
+
     // FLL from the segment in pull-in, none from the segment after the track decision
     if (!track_decided) begin
       err = (seg == 0) ? 0.0 : wrap_turn(angle - last_angle) * NCO_PER_TURN_PER_SEGMENT;
@@ -847,13 +900,13 @@ class glj_model_channel;
         note_close_call($sformatf("segment %0d frequency error at half a turn", seg));
       end
       if (fll_en) begin
-        fll_update(loop.fll_kp_pullin, loop.fll_ki_pullin, err);
-        fll_table[seg+1] = real'(fll_value);
         if (seg != 0) begin
           err_spread = new();
           err_spread.add_term(spread_sources++, PULLIN_ERROR_SPREAD);
           spread_update(loop.fll_kp_pullin, loop.fll_ki_pullin, err_spread);
         end
+        fll_update(seg + 2, loop.fll_kp_pullin, loop.fll_ki_pullin, err);
+        fll_table[seg+1] = real'(fll_value);
         spread_table[seg+1] = spread_value.copy();
       end
     end
@@ -952,6 +1005,11 @@ class glj_model_channel;
     real sum_coherent;
     real sum_power;
     real rho;
+    real quotient;
+    bit quotient_limited;
+    bit quotient_care;
+    bit error_limited;
+    bit error_care;
     real mean_time;
     real sum_mag;
     longint ref_floor;
@@ -982,7 +1040,11 @@ class glj_model_channel;
     residual_freq = slope * NCO_PER_TURN_PER_SEGMENT;
 
     // Coherent timing residual and code phase
-    rho = (sum_power > 0.0) ? real'(loop.disc_gain) / 4096.0 * sum_coherent / sum_power : 0.0;
+    quotient = (sum_power > 0.0) ? sum_coherent / sum_power : 0.0;
+    quotient_limited = abs_real(quotient) > QUOTIENT_LIMIT;
+    quotient_care = abs_real(abs_real(quotient) - QUOTIENT_LIMIT) > QUOTIENT_MARGIN;
+    quotient = clamp(quotient, -QUOTIENT_LIMIT, QUOTIENT_LIMIT);
+    rho = real'(loop.disc_gain) / 4096.0 * quotient;
     ref_floor = longint'($floor(seg_time[m]));
     phase_rec = real'(seg_chip[m]) + 256.0 * (real'(n - 1) / 2.0 - real'(m))
         - (mean_time - real'(ref_floor)) / 2.0 - rho;
@@ -994,8 +1056,9 @@ class glj_model_channel;
     rec.made_at = next_index;
     rec.interval = 32'((seg - track_first) / longint'(loop.interval_n));
     rec.segments = loop.interval_n;
-    rec.sat = 0;
-    rec.sat_care = interval_peak < QUIET_LEVEL;
+    rec.sat = interval_mark || quotient_limited;
+    rec.sat_care = interval_peak < QUIET_LEVEL &&
+        (interval_mark || (quotient_limited && quotient_care) || (!interval_open && quotient_care));
     rec.code_lock = lock_count > 0;
     rec.freq_lock = abs_real(residual_freq) < real'(loop.freq_lock_threshold);
     rec.freq_lock_care = abs_real(abs_real(residual_freq) - real'(loop.freq_lock_threshold)) >
@@ -1009,17 +1072,29 @@ class glj_model_channel;
     rec.rho = rho;
     rec.mean_offset = mean_time - real'(ref_floor);
 
+    // Without the FLL the specification does not say whether F_N is limited
+    if (!fll_en && abs_real(residual_freq) > FLL_TRACK_ERROR_LIMIT - freq_tolerance(n) - 1.0) begin
+      rec.sat_care = 0;
+    end
+
     // FLL from the interval
     if (fll_en) begin
-      err = clamp($floor(residual_freq + 0.5), -FLL_TRACK_ERROR_LIMIT, FLL_TRACK_ERROR_LIMIT);
-      fll_update(loop.fll_kp_track, loop.fll_ki_track, err);
-      fll_table[seg+longint'(loop.interval_n)] = real'(fll_value);
+      err = $floor(residual_freq + 0.5);
+      error_limited = abs_real(err) > FLL_TRACK_ERROR_LIMIT;
+      error_care = abs_real(abs_real(residual_freq) - FLL_TRACK_ERROR_LIMIT) >
+          freq_tolerance(n) + 1.0;
+      if (error_limited && error_care && interval_peak < QUIET_LEVEL) rec.sat_care = 1;
+      else if (!error_care && !rec.sat) rec.sat_care = 0;
+      if (error_limited) rec.sat = 1;
+      err = clamp(err, -FLL_TRACK_ERROR_LIMIT, FLL_TRACK_ERROR_LIMIT);
 
       // The design's error is its residual, which differs by the correction in force
       err_spread = new();
       err_spread.add(spread_interval, -1.0);
       err_spread.add_term(spread_sources++, freq_tolerance(n) + 1.0);
       spread_update(loop.fll_kp_track, loop.fll_ki_track, err_spread);
+      fll_update(seg + longint'(loop.interval_n) + 1, loop.fll_kp_track, loop.fll_ki_track, err);
+      fll_table[seg+longint'(loop.interval_n)] = real'(fll_value);
       spread_table[seg+longint'(loop.interval_n)] = spread_value.copy();
     end
     return rec;
@@ -1034,9 +1109,57 @@ class glj_model_channel;
     spread_value.add(spread_drift, 1.0);
   endfunction
 
-  // FLL in the fixed point of the specification, R and C in NCO units
-  function void fll_update(int unsigned kp, int unsigned ki, real err);
-    fll_drift = saturate32(fll_drift + longint'($floor(real'(ki) * err / 16777216.0)));
-    fll_value = saturate32(fll_value + longint'($floor(real'(kp) * err / 65536.0)) + fll_drift);
+  // FLL in the fixed point of the specification, R and C in NCO units. A
+  // saturation marks the segment from which the update takes effect.
+  function void fll_update(longint marked, int unsigned kp, int unsigned ki, real err);
+    longint drift_raw;
+    longint value_raw;
+    drift_raw = fll_drift + longint'($floor(real'(ki) * err / 16777216.0));
+    mark_limit(marked, real'(drift_raw), real'(FLL_MAX), spread_drift.bound(), real'(FLL_MIN));
+    fll_drift = saturate32(drift_raw);
+    value_raw = fll_value + longint'($floor(real'(kp) * err / 65536.0)) + fll_drift;
+    mark_limit(marked, real'(value_raw), real'(FLL_MAX), spread_value.bound(), real'(FLL_MIN));
+    fll_value = saturate32(value_raw);
+  endfunction
+
+  // Mark of a loop term beyond its limit, doubtful when the design's value
+  // may lie on the other side of it
+  function void mark_limit(longint marked, real value, real upper, real spread,
+                           real lower = -upper);
+    bit beyond;
+    bit certain;
+    beyond  = value > upper || value < lower;
+    certain = value > upper + spread || value < lower - spread ||
+        (value <= upper - spread && value >= lower + spread);
+    mark(marked, beyond, certain);
+  endfunction
+
+  // A certain mark wins over an open one of the same segment
+  function void mark(longint marked, bit beyond, bit certain);
+    if (beyond && certain) sat_mark[marked] = 1;
+    else if (!certain && !sat_mark.exists(marked)) sat_mark[marked] = 0;
+  endfunction
+
+  // DLL integrator update with its clamp
+  function void dll_clamp_integrator(longint marked, real increment, real tolerance);
+    real raw;
+    real excess;
+    bit held;
+    bit certain;
+    raw = dll_integrator + increment;
+    excess = abs_real(raw) - RATE_LIMIT;
+    if (excess > 0.0) begin
+      held = abs_real(dll_integrator) == RATE_LIMIT && (dll_integrator > 0.0) == (raw > 0.0);
+      dll_excess = (held ? dll_excess : 0.0) + excess - tolerance;
+      certain = dll_pinned ? excess > tolerance : dll_excess > DLL_DOUBT_SEGMENTS * tolerance;
+      if (certain) dll_pinned = 1;
+      mark(marked, 1, certain);
+    end else begin
+      dll_excess = 0.0;
+      certain = -excess > (dll_pinned ? tolerance : DLL_DOUBT_SEGMENTS * tolerance);
+      if (-excess > tolerance) dll_pinned = 0;
+      mark(marked, 0, certain);
+    end
+    dll_integrator = clamp(raw, -RATE_LIMIT, RATE_LIMIT);
   endfunction
 endclass

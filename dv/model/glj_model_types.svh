@@ -120,6 +120,7 @@ localparam real RATE_LIMIT = 0.125;
 localparam longint FLL_MIN = -64'sd2147483648;
 localparam longint FLL_MAX = 64'sd2147483647;
 localparam real FLL_TRACK_ERROR_LIMIT = 8388607.0;
+localparam real QUOTIENT_LIMIT = 4.0 - 1.0 / 4194304.0;
 localparam real REC_FREQ_WRAP = 1099511627776.0;
 localparam real REC_FREQ_SCALE = 256.0;
 localparam real PHASE_SCALE = 65536.0;
@@ -160,6 +161,10 @@ localparam real MAG_RELATIVE = 1.0 / 1024.0;
 localparam real PHASE_TOLERANCE = 1.0 / 512.0;
 localparam real FREQ_FLOOR = 2.0;
 localparam real TIME_MARGIN = 1.0e-3;
+
+// Residual quotient near its limit, where the design's sums may fall on the
+// other side of it
+localparam real QUOTIENT_MARGIN = 1.0 / 64.0;
 
 // Samples of its channel after which a status change must show in CH_STATUS
 localparam int unsigned STATUS_WINDOW = 1024;
@@ -508,7 +513,7 @@ class glj_exp_record;
                        index, segment);
     end
     return $sformatf(
-        "track ch %0d gen %0d interval %0d N %0d sref %0d freq %0.1f phase %0.5f (rho %0.5f, mean offset %0.4f) mag %0.2f lock %0d%0d",
+        "track ch %0d gen %0d interval %0d N %0d sref %0d freq %0.1f phase %0.5f (rho %0.5f, mean offset %0.4f) mag %0.2f lock %0d%0d sat %0d%0s",
         ch,
         gen,
         interval,
@@ -520,7 +525,9 @@ class glj_exp_record;
         mean_offset,
         prompt_mag,
         code_lock,
-        freq_lock
+        freq_lock,
+        sat,
+        sat_care ? "" : " (open)"
     );
   endfunction
 endclass
@@ -567,4 +574,5 @@ class glj_agc_block;
   int gain_max;
   real gain;
   real integrator;
+  bit integrator_clamped;
 endclass

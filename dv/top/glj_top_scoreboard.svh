@@ -93,7 +93,7 @@ class glj_top_record;
     end
     if (kind == KIND_TRACK) begin
       return $sformatf(
-          "track ch %0d gen %0d interval %0d N %0d sref %0d freq %0d phase %0.5f mag %0d lock %0d%0d",
+          "track ch %0d gen %0d interval %0d N %0d sref %0d freq %0d phase %0.5f mag %0d lock %0d%0d sat %0d",
           ch,
           gen,
           interval,
@@ -103,7 +103,8 @@ class glj_top_record;
           real'(code_phase) / PHASE_SCALE,
           prompt_mag,
           code_lock,
-          freq_lock
+          freq_lock,
+          sat
       );
     end
     if (kind == KIND_ACQ) begin
@@ -157,6 +158,7 @@ class glj_top_scoreboard;
   string first_error;
   int unsigned track_matched;
   int unsigned track_per_ch[MAX_CHANNELS];
+  int unsigned sat_per_ch[MAX_CHANNELS];
   int unsigned events_matched;
   int unsigned acq_matched;
   int unsigned acq_per_ch[MAX_CHANNELS];
@@ -232,6 +234,7 @@ class glj_top_scoreboard;
     tight_phase = 0.0;
     gain_order = $test$plusargs("gain_order");
     foreach (track_per_ch[ch]) track_per_ch[ch] = 0;
+    foreach (sat_per_ch[ch]) sat_per_ch[ch] = 0;
     foreach (acq_per_ch[ch]) acq_per_ch[ch] = 0;
     acq_matched = 0;
     foreach (latency_checked[k]) begin
@@ -644,6 +647,7 @@ class glj_top_scoreboard;
     if (got.kind == KIND_TRACK) begin
       track_matched++;
       track_per_ch[ch]++;
+      if (exp.sat_care && exp.sat) sat_per_ch[ch]++;
     end else begin
       events_matched++;
     end

@@ -23,6 +23,7 @@ package glj_top_tb_pkg;
   `include "glj_top_load_tests.svh"
   `include "glj_top_freq_tests.svh"
   `include "glj_top_bus_tests.svh"
+  `include "glj_top_sat_tests.svh"
 
 endpackage
 /* verilator lint_on DECLFILENAME */

@@ -32,7 +32,7 @@ module tb_top #(
 
   initial begin
     glj_top_env env;
-    glj_top_bus_tests tests;
+    glj_top_sat_tests tests;
     string reason;
 
     env   = new(bench, NUM_CHANNELS, ACQ_EN, FLL_EN, "one_channel", DEFAULT_BUDGET);

@@ -108,3 +108,14 @@ top_fin_burst_lost_open_FILES := $(TOP_TB_FILES)
 top_fin_burst_lost_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
 top_fin_burst_lost_open_ARGS := +test=fin_burst_lost
 top_fin_burst_lost_open_SEED := 1
+
+# Saturation flags of records and of the AGC, default build
+SAT_TESTS := agc_integrator_sat rho_limit dll_clamp fn_limit
+
+define sat_test
+$(call top_test,$(1))
+top_$(1)_SEED := 1
+top_$(1)_TIMEOUT := 1800
+endef
+
+$(foreach test,$(SAT_TESTS),$(eval $(call sat_test,$(test))))
