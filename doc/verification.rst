@@ -292,9 +292,9 @@ arithmetic.
        ``FREQ_LOCK_THRESHOLD`` (section 3.2)
    * - Saturation flag
      - Exact, checked while every input component of the interval stays
-       below 16,384. Not compared when a clamped loop term, F_N or the
-       residual quotient of the interval lies within its bound (below) of
-       the limit
+       below 16,384, and not compared when a loop term, F_N or the residual
+       quotient of the interval lies within the bound given below of its
+       limit
    * - Reserved bits
      - Zero
 
