@@ -191,6 +191,17 @@ module tb_fll;
     return request;
   endfunction
 
+  // Request on the interval or the segment port
+  task automatic send(glj_freq_fll_request_t request, bit interval);
+    if (interval) begin
+      interval_valid   <= 1'b1;
+      interval_request <= request;
+    end else begin
+      seg_valid   <= 1'b1;
+      seg_request <= request;
+    end
+  endtask
+
   task automatic drive_directed();
     int ch;
     seg_valid      <= 1'b0;
@@ -203,13 +214,7 @@ module tb_fll;
       request = directed_request(ch);
       // A clear is only taken from a segment request, as a run start
       if (request.clear) request.kind = UNIT_SEGMENT;
-      if (request.kind == UNIT_INTERVAL) begin
-        interval_valid   <= 1'b1;
-        interval_request <= request;
-      end else begin
-        seg_valid   <= 1'b1;
-        seg_request <= request;
-      end
+      send(request, request.kind == UNIT_INTERVAL);
       directed_step[ch]++;
       last_request[ch] = cycle + 1;
     end
@@ -239,13 +244,7 @@ module tb_fll;
         request.clear = 1'b1;
         started[ch]   = 1'b1;
       end
-      if (track) begin
-        interval_valid   <= 1'b1;
-        interval_request <= request;
-      end else begin
-        seg_valid   <= 1'b1;
-        seg_request <= request;
-      end
+      send(request, track);
       last_request[ch] = cycle + 1;
     end
 
