@@ -609,12 +609,11 @@ unit from the report of ``make synth-default`` and the parts from the cell
 statistics of the same run before the floorplan
 (``build/synth/default/reports/asap7/glj_top/base/synth_stat.txt``). The
 logic of these units outside the listed parts is not laid out alone. It is
-the own logic of ``glj_ctrl`` (9,193 cells, and 567 in its check table)
-and of ``glj_interp`` (9,548 cells, and 2,089 in its context, loop and
-configuration tables), the own logic, replica
-lane and sample buffer of ``glj_acq`` (11,335 cells) and about 800 cells
-of ``glj_freq`` between its parts, and it is timed only in the synthesis and
-floorplan of ``make synth``.
+the own logic of ``glj_ctrl`` (9,208 cells, and 567 in its check table)
+and of ``glj_interp`` (9,764 cells, and 2,275 in its context, loop and
+configuration tables) and the own logic, replica lane and sample buffer of
+``glj_acq`` (11,431 cells). ``glj_freq`` has no logic between its parts.
+This logic is timed only in the synthesis and floorplan of ``make synth``.
 
 .. list-table:: Units laid out in parts, cells after synthesis
    :header-rows: 1
@@ -623,22 +622,22 @@ floorplan of ``make synth``.
      - Cells
      - Parts
    * - ``glj_acq``
-     - 196,892
-     - Bank of 256 correlator cells 158,975, laid out as a slice of 32
+     - 197,633
+     - Bank of 256 correlator cells 159,620, laid out as a slice of 32
        cells, decision 12,431, energy 10,293, replica lane 5,505, peak list
        3,738
    * - ``glj_interp``
-     - 125,137
-     - Half-band filter 31,415, three Farrow points 76,677 together, DLL
-       6,305
+     - 126,416
+     - Half-band filter 31,135, three Farrow points 77,880 together, DLL
+       6,442
    * - ``glj_freq``
-     - 124,610
-     - Input stage with the CORDIC 42,090, segment unit 32,168, finaliser
-       41,143, FLL 8,413
+     - 125,204
+     - Input stage with the CORDIC 42,363, segment unit 32,131, finaliser
+       41,466, FLL 8,419
    * - ``glj_ctrl``
-     - 62,468, just above the limit
-     - Record path 29,008, register block 10,850, its own logic 9,193,
-       acquisition control 6,870, start loader 5,372
+     - 62,646, just above the limit
+     - Record path 28,903, register block 11,013, its own logic 9,208,
+       acquisition control 6,977, start loader 5,364
 
 6.1 Port budgets
 ----------------

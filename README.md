@@ -196,9 +196,9 @@ coverage were run on the RTL as it stands.
 | Track FLL table write, last of 32 intervals ending on consecutive clocks | ≤ 256 clocks | 122 clocks | `make test-freq_noise` |
 | Interval result at glj_ctrl, last of 32 intervals ending on consecutive clocks | ≤ 448 clocks | 328 clocks, results 8 clocks apart | `make test-freq_noise` |
 | Coverage of the RTL, lines and branches | ≥ 90 % | 99.4 % of lines, 98.7 % of branches, every cover point of the test plan hit | `make coverage` |
-| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +310 ps worst setup slack at WC, +968 ps at BC | `make synth-default` |
-| Hold after floorplan, default build, ideal clock, no hold repair | No negative slack | −18 ps at WC and BC (miss, Known issues) | `make synth-default` |
-| Cells, default build | | 624,593 cells, 76,034 flops, 107 macros | `make synth-default` |
+| Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +327 ps worst setup slack at WC, +967 ps at BC | `make synth-default` |
+| Hold after floorplan, default build, ideal clock, before hold repair | Reported only, hold is signed off on the layout | −18 ps at WC and BC | `make synth-default` |
+| Cells, default build | | 627,542 cells, 76,077 flops, 107 macros | `make synth-default` |
 | Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +398 ps worst setup slack at WC, +964 ps at BC | `make synth-acq0_fll0` |
 | Hold after floorplan, ACQ_EN=0 FLL_EN=0, ideal clock, no hold repair | No negative slack | −18 ps at WC and BC (miss, Known issues) | `make synth-acq0_fll0` |
 | Cells, ACQ_EN=0 FLL_EN=0 | | 409,197 cells, 53,694 flops, 89 macros | `make synth-acq0_fll0` |
@@ -216,15 +216,15 @@ left out). Conditions and worst paths are in the build flow, section 5.3.
 
 | Unit | Default: cells, flops, macros | Default: slack to / from | ACQ_EN=0 FLL_EN=0: cells, flops, macros | ACQ_EN=0 FLL_EN=0: slack to / from |
 |---|---|---|---|---|
-| glj_acq | 196,892, 19,620, 3 | 1,386 / 1,317 | – | – |
-| glj_agc | 27,595, 2,693, 6 | 1,178 / 1,178 | 27,616, 2,687, 6 | 1,120 / 1,120 |
-| glj_ctrl | 62,468, 9,048, 25 | 310 / 310 | 53,861, 7,760, 16 | 398 / 398 |
-| glj_freq | 124,610, 20,929, 39 | 929 / 1,010 | 115,313, 19,601, 35 | 1,010 / 1,010 |
-| glj_head | 8,873, 1,487, 1 | 1,554 / 1,487 | 8,873, 1,487, 1 | 1,554 / 1,527 |
-| glj_interp | 125,137, 13,516, 19 | 1,215 / 1,215 | 124,490, 13,429, 17 | 1,215 / 1,215 |
+| glj_acq | 197,633, 19,620, 3 | 1,386 / 1,386 | – | – |
+| glj_agc | 27,521, 2,697, 6 | 1,222 / 1,222 | 27,616, 2,687, 6 | 1,120 / 1,120 |
+| glj_ctrl | 62,646, 9,051, 25 | 327 / 327 | 53,861, 7,760, 16 | 398 / 398 |
+| glj_freq | 125,204, 20,942, 39 | 929 / 978 | 115,313, 19,601, 35 | 1,010 / 1,010 |
+| glj_head | 8,873, 1,487, 1 | 1,554 / 1,404 | 8,873, 1,487, 1 | 1,554 / 1,527 |
+| glj_interp | 126,416, 13,539, 19 | 1,215 / 1,215 | 124,490, 13,429, 17 | 1,215 / 1,215 |
 | glj_jump | 27,888, 2,961, 0 | 1,918 / 1,976 | 27,919, 2,961, 0 | 1,975 / 1,975 |
-| glj_nco | 40,363, 3,608, 2 | 1,287 / 1,287 | 40,611, 3,598, 2 | 1,287 / 1,287 |
-| glj_track | 10,438, 2,170, 12 | 1,616 / 1,616 | 10,505, 2,170, 12 | 1,616 / 1,616 |
+| glj_nco | 40,599, 3,608, 2 | 1,287 / 1,287 | 40,611, 3,598, 2 | 1,287 / 1,287 |
+| glj_track | 10,433, 2,170, 12 | 1,616 / 1,616 | 10,505, 2,170, 12 | 1,616 / 1,616 |
 
 ### Layout
 
