@@ -199,8 +199,10 @@ the point is then settled in the specification.
      - An update whose value before the limit lies outside the range. A value
        that lands exactly on the limit is not a clamp.
    * - F_N limit with FLL_EN = 0
-     - Not settled, because there is no FLL update. The saturation flag of an
-       interval whose F_N lies near or beyond the limit is not compared.
+     - The specification limits F_N and reports the limit in either build.
+       The model does not yet follow this, so in a build with FLL_EN = 0 the
+       saturation flag of an interval whose F_N lies near or beyond the limit
+       is not compared.
    * - ``IRQ_RAW``, ``IRQ_STATUS``
      - Start refused and lock lost are predicted, with ``IRQ_STATUS`` masked
        by ``IRQ_ENABLE``. The other causes are checked by the ``irq`` and

@@ -297,14 +297,6 @@ the suite and are listed in `dv/known_failures.txt`.
 - A STOP on the clock after a START_ACQ's started event drops the started
   record, as the interface specification, section 5.4 allows (glj_head,
   glj_ctrl and glj_top design, section 2.5).
-- `make synth` fails its sign-off check in both builds on hold after
-  floorplan, −18 ps at both corners with an ideal clock and before any hold
-  repair. The worst paths run from the APB address port straight into the
-  read address of the register block's configuration table, where the 32 ps
-  minimum input delay meets the 50 ps hold of the register file. In the
-  layout of ctrl_regs, after the clock tree and the hold repair, the same
-  paths meet hold by +46.7 ps at BC (`make pnr-ctrl_regs`). Setup is met
-  (build flow, section 5.3).
 - The glj_top netlist is not timed after a clock tree. Each unit is timed
   alone against port budgets, so the clock skew between units is not
   modelled (build flow, section 6.1).
