@@ -1090,7 +1090,7 @@ following table.
    * - ``interp_dll``
      - ``make pnr-interp_dll`` with the repair after detailed route and the
        port delays of section 6.1
-     - −1.24 after the route, +2.02 after one repair pass
+     - −2.27 after the route, +2.09 after one repair pass
    * - ``acq_energy``
      - ``make pnr-acq_energy``, before the repair after detailed route
      - −6.3, at the write data of its peak-order register file
@@ -1168,9 +1168,9 @@ the layout table of the README.
      - +1.48
      - 0
    * - ``interp_dll``
-     - 6,536 / 6,512
-     - 18, 0, 3
-     - −1.25
+     - 6,411 / 6,396
+     - 20, 0, 1
+     - −2.27
      - 1
    * - ``freq_segment``
      - 32,312 / 35,092
@@ -1178,10 +1178,10 @@ the layout table of the README.
      - −3.90
      - 1
    * - ``freq_fll``
-     - 8,495 / 8,884
-     - 118, 0, 0
-     - +0.61
-     - 0
+     - 8,394 / 8,756
+     - 24, 57, 18
+     - −4.18
+     - 1
    * - ``acq_decide``
      - 12,431 / 12,429
      - 0, 0, 0

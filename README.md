@@ -249,9 +249,9 @@ delays (build flow, section 6.1) and pass every check of the gate.
 | ctrl_regs (glj_ctrl_regs) | 2,138 | 7,488 | 28.6 % | 7 | +513 / +797 | +37.02 / +2.99 | 0 | 0 | 16.40 | `make pnr-ctrl_regs` |
 | ctrl_acq (glj_ctrl_acq) | 1,604 | 3,570 | 44.9 % | 5 | +212 / +653 | +22.11 / +2.25 | 0 | 0 | 12.30 | `make pnr-ctrl_acq` |
 | agc (glj_agc) | 4,377 | 10,554 | 41.5 % | 6 | +787 / +960 | +13.08 / +1.48 | 0 | 0 | 34.30 | `make pnr-agc` |
-| interp_dll (glj_dll) | 1,065 | 2,615 | 40.7 % | 2 | +942 / +1,732 | +22.39 / +2.26 | 0 | 0 | 6.67 | `make pnr-interp_dll` |
+| interp_dll (glj_dll) | 1,052 | 2,585 | 40.7 % | 2 | +935 / +1,718 | +18.61 / +2.09 | 0 | 0 | 6.62 | `make pnr-interp_dll` |
 | freq_segment (glj_freq_segment) | 7,245 | 17,176 | 42.2 % | 15 | +707 / +1,275 | +11.97 / +0.61 | 0 | 0 | 46.60 | `make pnr-freq_segment` |
-| freq_fll (glj_fll) | 1,609 | 3,866 | 41.6 % | 4 | +850 / +955 | +42.70 / +0.61 | 0 | 0 | 13.10 | `make pnr-freq_fll` |
+| freq_fll (glj_fll) | 1,591 | 3,833 | 41.5 % | 4 | +890 / +973 | +48.99 / +2.13 | 0 | 0 | 12.90 | `make pnr-freq_fll` |
 | acq_decide (glj_acq_decide) | 1,672 | 4,081 | 41.0 % | 0 | +573 / +1,222 | +23.40 / +2.55 | 0 | 0 | 3.93 | `make pnr-acq_decide` |
 | jump (glj_jump) | 3,706 | 9,063 | 40.9 % | 0 | +1,109 / +1,500 | +51.71 / +4.86 | 0 | 0 | 4.52 | `make pnr-jump` |
 | acq_corr (glj_acq_corr, 32 of 256 cells) | 2,576 | 6,452 | 39.9 % | 0 | +858 / +1,378 | +72.39 / +8.80 | 0 | 0 | 4.17 | `make pnr-acq_corr` |
