@@ -508,17 +508,17 @@ delays of section 6.1. The ASAP7 libraries have no wire-load models, and
 neither the floorplan nor the report estimates wires, so every net is timed
 with the capacitance of its pins alone and the figures carry no wire delay.
 The report leaves out every path from ``i_rst_n``. The runs were made on the
-RTL as it stands except the record lane of ``glj_finalise``, whose beat
-count did not yet wait at zero while the lane is empty (one comparison).
+RTL as it stands.
 
-Setup is met at both corners: +310 ps at WC and +968 ps at BC in the default
-build, +398 ps and +964 ps without acquisition and FLL. Hold, reported with
+Setup is met at both corners: +327 ps at WC and +967 ps at BC in the default
+build, +446 ps and +944 ps without acquisition and FLL. Hold, reported with
 an ideal clock before the clock tree and any hold repair, is −18 ps at both
-corners in both builds, so the slack check of section 5 fails both runs.
-The failing paths run from ``paddr`` straight into the read address of the
+corners in both builds, and it does not fail the run (section 5). The worst
+hold paths run from ``paddr`` straight into the read address of the
 configuration table of ``glj_ctrl_regs``, where the minimum input delay of
 32 ps meets the 50 ps hold of the register file. The layout runs repair hold
-after the clock tree (section 6.2).
+after the clock tree (section 6.2), and the layout of ``ctrl_regs`` meets
+hold on these paths (section 6.4).
 
 In both builds the worst setup path runs from the channel register of an
 APB access in ``glj_ctrl`` to the write mask of its configuration table.
