@@ -1040,6 +1040,17 @@ route beside smaller units. Two layouts at a time must stay below about
 50,000 cells together on the 24 GB machine, so ``freq_input`` and
 ``freq_finalise``, of about 42,000 cells each, need a run of their own.
 
+``interp_dll`` and ``freq_fll`` were laid out again with the saturation
+flags, with 2 threads each, beside ``freq_input`` and the synthesis and
+test runs, so their times are longer than those above: 38.9 and 45.1 min,
+of which detailed route with its repair took 31.9 and 36.8 min.
+``freq_input`` ran with 7 threads. Its detailed route held up to 15.1 GB,
+took 79 min to reach no violation and left hold at −23.14 ps, and the
+route after a first repair pass took a further 50 min and left −1.40 ps. The layout of ``agc`` with the
+J-saturated flag was stopped in detailed route by a memory guard when less
+than 2.5 GB was left beside ``freq_input``, and that of ``ctrl_regs`` did
+not finish in the time available.
+
 6.4 Results
 -----------
 
@@ -1047,14 +1058,18 @@ The figures of every unit laid out are printed by ``make pnr-report`` and
 kept in the layout tables of the README. The figures are taken with
 parasitics extracted from the routing and power at the WC corner with the
 default switching activity of the tool. Sixteen units are laid out with
-the constraints of section 5 and the RTL as it stands, and they pass every
-check of ``make pnr-report`` (table at the end of this section). ``nco`` and
+the constraints of section 5, and they pass every check of
+``make pnr-report`` (table at the end of this section). Fourteen of them
+are laid out with the RTL as it stands. The layouts of ``agc`` and
+``ctrl_regs`` were made before the J-saturated flag was added to their
+loop table and gain table, and their runs with it did not finish
+(section 6.3). ``nco`` and
 ``interp_farrow`` were laid out with the minimum
 port delays of 130 ps, some also with the port delays of the ideal clock or
 without the repair after detailed route. Their reports lack setup at BC and
 hold at WC, so ``make pnr-report`` fails on them until they are laid out
-again. ``freq_input`` and ``freq_finalise`` have never been laid out, because
-each needs a run of its own (section 6.3).
+again. ``freq_input`` and ``freq_finalise`` have not been laid out to the
+end, because each needs a run of its own (section 6.3).
 
 Three units with register files ended short of hold at BC without the repair
 after detailed route, and all three meet hold with it, each at a register-file input whose data comes from a
