@@ -986,9 +986,8 @@ accepted miss that is met again is reported for removal.
 
 The figures below come from every test of ``make test`` on seed 1, as
 ``make coverage`` reported them in a run of ``bash .ci/run`` on a clean
-clone of the RTL as it stands, before the record latency check of section
-3.4 was added to the testbench. The design reaches 4,577 of 4,606 lines and
-898 of 910 branches, and every cover point of the test plan is hit.
+clone of the RTL as it stands. The design reaches 4,602 of 4,631 lines and
+899 of 910 branches, and every cover point of the test plan is hit.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -1015,8 +1014,8 @@ clone of the RTL as it stands, before the record latency check of section
      - 100.0%
      - 100.0%
    * - interp
-     - 98.9%
-     - 96.7%
+     - 99.0%
+     - 98.3%
    * - macros
      - 100.0%
      - 100.0%
@@ -1034,7 +1033,7 @@ clone of the RTL as it stands, before the record latency check of section
      - 95.0%
    * - Design
      - 99.4%
-     - 98.7%
+     - 98.8%
 
 7. Planted faults
 =================

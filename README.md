@@ -196,7 +196,7 @@ coverage were run on the RTL as it stands.
 | DLL discriminator table write, last of 32 segments ending on consecutive clocks | ≤ 256 clocks | 111 clocks | `make test-freq_noise` |
 | Track FLL table write, last of 32 intervals ending on consecutive clocks | ≤ 256 clocks | 122 clocks | `make test-freq_noise` |
 | Interval result at glj_ctrl, last of 32 intervals ending on consecutive clocks | ≤ 448 clocks | 328 clocks, results 8 clocks apart | `make test-freq_noise` |
-| Coverage of the RTL, lines and branches | ≥ 90 % | 99.4 % of lines, 98.7 % of branches, every cover point of the test plan hit | `make coverage` |
+| Coverage of the RTL, lines and branches | ≥ 90 % | 99.4 % of lines, 98.8 % of branches, every cover point of the test plan hit | `make coverage` |
 | Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +327 ps worst setup slack at WC, +967 ps at BC | `make synth-default` |
 | Hold after floorplan, default build, ideal clock, before hold repair | Reported only, hold is signed off on the layout | −18 ps at WC and BC | `make synth-default` |
 | Cells, default build | | 627,542 cells, 76,077 flops, 107 macros | `make synth-default` |
