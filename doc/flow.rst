@@ -1046,10 +1046,11 @@ test runs, so their times are longer than those above: 38.9 and 45.1 min,
 of which detailed route with its repair took 31.9 and 36.8 min.
 ``freq_input`` ran with 7 threads. Its detailed route held up to 15.1 GB,
 took 79 min to reach no violation and left hold at −23.14 ps, and the
-route after a first repair pass took a further 50 min and left −1.40 ps. The layout of ``agc`` with the
-J-saturated flag was stopped in detailed route by a memory guard when less
-than 2.5 GB was left beside ``freq_input``, and that of ``ctrl_regs`` did
-not finish in the time available.
+route after a first repair pass took a further 50 min and left −1.40 ps. The layouts of ``agc`` and
+``ctrl_regs`` with the J-saturated flag were stopped in detailed route by a
+memory guard when the free memory beside ``freq_input`` fell below 2.5 GB
+and 1.2 GB. The second repair pass of ``freq_input`` did not finish in the
+time available.
 
 6.4 Results
 -----------

@@ -314,9 +314,9 @@ the suite and are listed in `dv/known_failures.txt`.
   and 6.4).
 - The layouts of agc and ctrl_regs in the table above were made before the
   J-saturated flag was added to their loop table and gain table (one table
-  bit each and its logic). Their runs with the flag did not finish: the
-  detailed route of agc was stopped for want of memory beside freq_input
-  (build flow, section 6.3).
+  bit each and its logic). Their runs with the flag were stopped in
+  detailed route for want of memory beside freq_input (build flow, section
+  6.3).
 - In the build without FLL the model does not compare the saturation bit of
   a record whose F_N lies near or beyond its limit (verification, section
   2.2).
