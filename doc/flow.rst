@@ -1044,13 +1044,15 @@ route beside smaller units. Two layouts at a time must stay below about
 flags, with 2 threads each, beside ``freq_input`` and the synthesis and
 test runs, so their times are longer than those above: 38.9 and 45.1 min,
 of which detailed route with its repair took 31.9 and 36.8 min.
-``freq_input`` ran with 7 threads. Its detailed route held up to 15.1 GB,
-took 79 min to reach no violation and left hold at −23.14 ps, and the
-route after a first repair pass took a further 50 min and left −1.40 ps. The layouts of ``agc`` and
+``freq_input`` ran with 7 threads, from an earlier commit whose sources of
+``glj_freq_input`` and whose constraints are those of the current one. Its
+detailed route held up to 15.1 GB, took 79 min to reach no violation and
+left hold at −23.14 ps. Two repair passes, of 297 and 57 hold buffers, left
+−1.40 ps and then +0.65 ps. The whole layout took 217 min, of which detailed
+route with its repair took 184 min. The layouts of ``agc`` and
 ``ctrl_regs`` with the J-saturated flag were stopped in detailed route by a
 memory guard when the free memory beside ``freq_input`` fell below 2.5 GB
-and 1.2 GB. The second repair pass of ``freq_input`` did not finish in the
-time available.
+and 1.2 GB.
 
 6.4 Results
 -----------
@@ -1058,9 +1060,9 @@ time available.
 The figures of every unit laid out are printed by ``make pnr-report`` and
 kept in the layout tables of the README. The figures are taken with
 parasitics extracted from the routing and power at the WC corner with the
-default switching activity of the tool. Sixteen units are laid out with
+default switching activity of the tool. Seventeen units are laid out with
 the constraints of section 5, and they pass every check of
-``make pnr-report`` (table at the end of this section). Fourteen of them
+``make pnr-report`` (table at the end of this section). Fifteen of them
 are laid out with the RTL as it stands. The layouts of ``agc`` and
 ``ctrl_regs`` were made before the J-saturated flag was added to their
 loop table and gain table, and their runs with it did not finish
@@ -1069,12 +1071,13 @@ loop table and gain table, and their runs with it did not finish
 port delays of 130 ps, some also with the port delays of the ideal clock or
 without the repair after detailed route. Their reports lack setup at BC and
 hold at WC, so ``make pnr-report`` fails on them until they are laid out
-again. ``freq_input`` and ``freq_finalise`` have not been laid out to the
-end, because each needs a run of its own (section 6.3).
+again. ``freq_finalise`` has not been laid out to the end, because it
+needs a run of its own (section 6.3).
 
-Three units with register files ended short of hold at BC without the repair
-after detailed route, and all three meet hold with it, each at a register-file input whose data comes from a
-register without logic (section 6.2). The register file asks for 50 ps of hold, and the skew between its
+Four units with register files ended short of hold at BC without the repair
+after detailed route, and all four meet hold with it, each at a
+register-file input whose data comes from a register without logic or
+straight from an input port (section 6.2). The register file asks for 50 ps of hold, and the skew between its
 clock pin and the launching flop moves by several ps from the global-route
 estimate to the extracted wires. The runs of these units are listed in the
 following table.
@@ -1118,6 +1121,13 @@ following table.
      - ``make pnr-acq_energy`` with the repair after detailed route and the
        port delays of section 6.1 (82 hold buffers in its one pass)
      - −8.92 after the route, +0.09 after one repair pass
+   * - ``freq_input``
+     - ``make pnr-freq_input`` with the repair after detailed route and the
+       port delays of section 6.1 (297 and 57 hold buffers in its two
+       passes), at the write data of its segment FIFO, which comes from the
+       input ``i_seg``
+     - −23.14 after the route, −1.40 after the first repair pass, +0.65
+       after the second
 
 The layouts run with the constraints of section 5 are listed in the
 following table. Each meets the sign-off criteria of section 6 and passes
@@ -1213,6 +1223,11 @@ the layout table of the README.
      - 0, 0, 0
      - +8.80
      - 0
+   * - ``freq_input``
+     - 41,629 / 40,568
+     - 0, 42, 354
+     - −23.14
+     - 2
 
 The worst hold path of ``head`` at BC runs from the input ``i_arm`` to the
 write data of its arm table (``fakeregfile_32x46``), which the load

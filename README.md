@@ -18,7 +18,7 @@ SystemVerilog for the ASAP7 flow. After synthesis and floorplan
 These figures carry no wire delay, because the ASAP7 libraries have no
 wire-load models and the timing after floorplan uses pin capacitance alone,
 and they leave out every path from `i_rst_n`. No release version is named
-yet, because four layout units have not been laid out with the current RTL
+yet, because three layout units have not been laid out with the current RTL
 and port delays, and the layouts of agc and ctrl_regs predate their
 J-saturated flag (Known issues).
 
@@ -257,6 +257,7 @@ ctrl_regs are laid out with the current RTL (Known issues).
 | acq_decide (glj_acq_decide) | 1,672 | 4,081 | 41.0 % | 0 | +573 / +1,222 | +23.40 / +2.55 | 0 | 0 | 3.93 | `make pnr-acq_decide` |
 | jump (glj_jump) | 3,706 | 9,063 | 40.9 % | 0 | +1,109 / +1,500 | +51.71 / +4.86 | 0 | 0 | 4.52 | `make pnr-jump` |
 | acq_corr (glj_acq_corr, 32 of 256 cells) | 2,576 | 6,452 | 39.9 % | 0 | +858 / +1,378 | +72.39 / +8.80 | 0 | 0 | 4.17 | `make pnr-acq_corr` |
+| freq_input (glj_freq_input) | 6,762 | 16,601 | 40.7 % | 8 | +845 / +1,321 | +23.85 / +0.65 | 0 | 0 | 36.30 | `make pnr-freq_input` |
 
 The units below were laid out with the earlier minimum port delays of 130 ps
 and before the latest changes of the RTL. Their figures
@@ -306,12 +307,11 @@ the suite and are listed in `dv/known_failures.txt`.
   for it, so the mapping is the same with and without it (build flow,
   section 5).
 - nco and interp_farrow are not laid out with the current port delays, and
-  freq_input and freq_finalise (42,363 and 41,466 cells after synthesis) have
-  never been laid out to the end, so `make pnr` fails on these four units. A
-  detailed route holds about 0.4 GB per 1,000 cells, so two layouts at once
-  must stay below about 50,000 cells together on the 24 GB machine, and each
-  of the two largest units needs a run of its own (build flow, sections 6.3
-  and 6.4).
+  freq_finalise (41,466 cells after synthesis) has never been laid out to the
+  end, so `make pnr` fails on these three units. A detailed route holds about
+  0.4 GB per 1,000 cells, so two layouts at once must stay below about 50,000
+  cells together on the 24 GB machine, and each of the largest units needs a
+  run of its own (build flow, sections 6.3 and 6.4).
 - The layouts of agc and ctrl_regs in the table above were made before the
   J-saturated flag was added to their loop table and gain table (one table
   bit each and its logic). Their runs with the flag were stopped in
