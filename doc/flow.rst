@@ -651,8 +651,9 @@ tree step of ``freq_finalise`` stopped at the resizer's buffer limit after
 
 Hold at the ports is checked with inputs that change 32 ps after the clock
 and outputs that must hold for 50 ps after it, the figures of a port wired
-straight between registers (section 5). The skew between the clock trees of two units is not modelled,
-because ``glj_top`` is not timed after a clock tree. The layouts made before
+straight between registers (section 5). The skew between the clock trees
+of two units is not modelled, because ``glj_top`` is not timed after a
+clock tree. The layouts made before
 these minimum delays took 130 ps (5 % of the period) on both sides of every
 port, which credited each input with about 95 ps that its neighbour does not
 give. Section 6.4 says which layouts ran with which delays.
@@ -719,49 +720,14 @@ of the worst endpoint of ``acq_energy`` (``ord6_r[1]`` to ``wdata_in[33]`` of
      - 54.8
      - −6.3
 
-The last repair before detailed route stops at +0.7 ps, and extraction then
-moves the skew by a further 5.5 ps. After extraction, 38 endpoints of
-``acq_energy`` miss hold, all of them register-file inputs (32 write data
-bits of ``u_str_ram``, two write data, two write address and two read
-address bits of ``u_ord_ram``). A larger margin in the earlier steps is not
+The last repair before detailed route leaves +0.7 ps on this path, and
+extraction moves the skew by a further 5.5 ps. After extraction, 38
+endpoints of ``acq_energy`` miss hold, all of them register-file inputs (32
+write data bits of ``u_str_ram``, two write data, two write address and two
+read address bits of ``u_ord_ram``). A margin in the earlier repairs is not
 confined to such paths, because it applies to every endpoint at both
-corners. On the clock tree result of ``acq_energy``, a repair run by hand
-with a margin of 20 ps finds
-254 endpoints and inserts 221 buffers. Of these endpoints, 137 are
-register-file inputs (all 128 write data bits of both register files) and
-116 are flops fed from input ports, whose hold at WC was then the 5 %
-minimum input delay of the ideal clock against a clock insertion delay of
-about 210 ps.
-
-The repair was tried on ``acq_energy`` by running the detailed-route and
-fill steps with the script by hand on a copy
-of the unit's global-route result,
-followed by ``scripts/pnr_metrics.tcl`` and the report. One pass inserted
-55 hold buffers. The figures are given in the following table. Every net is
-routed, because the step checks it after the script. ``make pnr-interp_dll``
-has since run with the script and the port delays of section 6.1. Its worst
-hold slack was −1.24 ps after the route and +2.02 ps after one pass, with
-setup at +941 ps and no DRC violation. track has not been run with the
-script.
-
-.. list-table:: acq_energy before and after the repair after detailed route
-   :header-rows: 1
-
-   * - Figure
-     - Before
-     - After
-   * - Worst hold slack at BC, extracted, ps
-     - −6.3
-     - +0.06
-   * - Worst setup slack at WC, ps
-     - +1,206.1
-     - +1,205.7
-   * - DRC violations after detailed route
-     - 0
-     - 0
-   * - Cells
-     - 10,623
-     - 10,678
+corners, so the repair is made after detailed route, on extracted
+parasitics and only where hold is negative.
 
 6.3 Run time
 ------------
@@ -809,15 +775,12 @@ DRC near the macro pins and a lower iteration limit would save nothing. Pin
 access is computed twice, in the global-route step and again in detailed
 route, and costs 7 min in all. Antenna repair had nothing to do, and the
 hold repair after global route and the metrics script take less than 30 s
-each. The repair after detailed route added 920 s to the acq_energy
-route step, most of it the second detailed route (pin access again and
-three iterations), with the machine loaded by other jobs. Global placement without its timing and routability modes
-(``GPL_TIMING_DRIVEN = 0``, ``GPL_ROUTABILITY_DRIVEN = 0``), run by hand,
-took 41 s
-instead of 144 s on the same input, but the wire length rose by 16 %, which
-detailed route would have to pay for, so neither is set.
+each. Global placement without its timing and routability modes
+(``GPL_TIMING_DRIVEN = 0``, ``GPL_ROUTABILITY_DRIVEN = 0``) takes 41 s
+instead of 144 s on the same input, but the wire length rises by 16 %,
+which detailed route would have to pay for, so neither is set.
 
-The two larger units laid out next show the same split. Both ran with
+Two larger units show the same split. Both ran with
 4 threads beside another layout and other jobs on the machine, and their
 step times are given in the following table.
 
@@ -847,8 +810,7 @@ step times are given in the following table.
      - 83.5
 
 Detailed route stays the largest step, and global route, with its pin
-access, the second, so a unit of about 25,000 cells takes about one and a
-half hours on this machine.
+access, the second.
 
 The runs with the repair of section 6.2 spend a further 18 to 34 minutes in
 it, most of it in the second detailed route. Their step times are given in
@@ -939,7 +901,7 @@ and its repair after detailed route took one pass. ``interp_halfband``
 reached no violation in 4 iterations and needed no repair after detailed
 route.
 
-The eleven units laid out next with the same constraints ran two at a time,
+Eleven further units with the same constraints ran two at a time,
 with the threads given in the following table. The times are the sums of
 the flow's elapsed times per step. The first detailed route of
 ``freq_segment``, which was stopped, is not counted.
@@ -1037,8 +999,9 @@ The first detailed route of ``freq_segment`` was stopped by the kernel for
 want of memory at about 13 GB, while the detailed route of ``ctrl_rec`` held
 11 GB beside it, and ``freq_segment`` was routed again from its global
 route beside smaller units. Two layouts at a time must stay below about
-50,000 cells together on the 24 GB machine, so ``freq_input`` and
-``freq_finalise``, of about 42,000 cells each, need a run of their own.
+50,000 cells together on the 24 GB machine, so beside ``freq_input`` or
+``freq_finalise``, of about 42,000 cells each, only a unit below about
+8,000 cells can run.
 
 ``interp_dll`` and ``freq_fll`` were laid out again with the saturation
 flags, with 2 threads each, beside ``freq_input`` and the synthesis and
@@ -1066,68 +1029,23 @@ the constraints of section 5, and they pass every check of
 are laid out with the RTL as it stands. The layouts of ``agc`` and
 ``ctrl_regs`` were made before the J-saturated flag was added to their
 loop table and gain table, and their runs with it did not finish
-(section 6.3). ``nco`` and
-``interp_farrow`` were laid out with the minimum
-port delays of 130 ps, some also with the port delays of the ideal clock or
-without the repair after detailed route. Their reports lack setup at BC and
+(section 6.3). ``nco`` and ``interp_farrow`` were laid out with the
+minimum port delays of 130 ps, ``interp_farrow`` also with the port delays
+taken from the ideal clock. Their reports lack setup at BC and
 hold at WC, so ``make pnr-report`` fails on them until they are laid out
 again. ``freq_finalise`` has not been laid out to the end, because it
 needs a run of its own (section 6.3).
 
-Four units with register files ended short of hold at BC without the repair
-after detailed route, and all four meet hold with it, each at a
-register-file input whose data comes from a register without logic or
-straight from an input port (section 6.2). The register file asks for 50 ps of hold, and the skew between its
-clock pin and the launching flop moves by several ps from the global-route
-estimate to the extracted wires. The runs of these units are listed in the
-following table.
-
-.. list-table:: Hold at BC of the units with register-file misses
-   :header-rows: 1
-
-   * - Unit
-     - Run
-     - Worst hold slack, ps
-   * - ``track``
-     - ``make pnr-track``, before the repair after detailed route
-     - −0.55 (−1 in the report)
-   * - ``track``
-     - Hold margin of 20 ps
-     - None, stopped in the clock tree step at the resizer's buffer limit
-       (2,315 hold buffers)
-   * - ``track``
-     - ``make pnr-track`` with the repair after detailed route and the port
-       delays of section 6.1 (33 hold buffers in its one pass)
-     - −3.19 after the route, +1.35 after one repair pass
-   * - ``interp_dll``
-     - Before the repair after detailed route, default margin
-     - −1.6
-   * - ``interp_dll``
-     - Before the repair after detailed route, clock-tree margin of 5 ps
-       (183 hold buffers)
-     - −1.5
-   * - ``interp_dll``
-     - ``make pnr-interp_dll`` with the repair after detailed route and the
-       port delays of section 6.1
-     - −2.27 after the route, +2.09 after one repair pass
-   * - ``acq_energy``
-     - ``make pnr-acq_energy``, before the repair after detailed route
-     - −6.3, at the write data of its peak-order register file
-   * - ``acq_energy``
-     - The repair after detailed route run by hand on a copy of the
-       global-route result
-     - +0.06
-   * - ``acq_energy``
-     - ``make pnr-acq_energy`` with the repair after detailed route and the
-       port delays of section 6.1 (82 hold buffers in its one pass)
-     - −8.92 after the route, +0.09 after one repair pass
-   * - ``freq_input``
-     - ``make pnr-freq_input`` with the repair after detailed route and the
-       port delays of section 6.1 (297 and 57 hold buffers in its two
-       passes), at the write data of its segment FIFO, which comes from the
-       input ``i_seg``
-     - −23.14 after the route, −1.40 after the first repair pass, +0.65
-       after the second
+The units with a negative figure in the fourth column of the table at the
+end of this section meet hold after the repair passes of its last column,
+with the hold slack of the README. The worst misses of ``head``,
+``track``, ``interp_dll``, ``acq_energy`` and ``freq_input`` are at
+register-file inputs whose data comes from a flop without logic between or
+straight from an input port, for example the write data of the segment
+FIFO of ``freq_input``, which comes from the input ``i_seg``. The register
+file asks for 50 ps of hold, and the skew between its clock pin and the
+launching flop moves by several ps from the global-route estimate to the
+extracted wires (section 6.2).
 
 The layouts run with the constraints of section 5 are listed in the
 following table. Each meets the sign-off criteria of section 6 and passes

@@ -6,9 +6,9 @@
 # The whole glj_top does not fit one ASAP7 layout run on a 24 GB machine, so
 # each unit is laid out alone at its shipped parameters, through detailed
 # route, with its macros placed. A unit too large for one run is laid out as
-# its largest submodules (glj_interp, glj_freq, glj_ctrl) or as one slice
-# of a repeated array (the glj_acq correlator bank); the README gives the
-# rest from synthesis. Included by the top Makefile.
+# its largest submodules (glj_acq, glj_interp, glj_freq, glj_ctrl), and a
+# repeated array as one slice (the glj_acq correlator bank). The README
+# gives the rest from synthesis. Included by the top Makefile.
 
 PNR_ROOT := build/pnr
 PNR_CORES ?= $(JOBS)
@@ -42,7 +42,7 @@ PNR_TOP_acq_energy      := glj_acq_energy
 PNR_TOP_acq_peaks       := glj_acq_peaks
 PNR_TOP_acq_decide      := glj_acq_decide
 
-# The early-point interpolator, the largest of the three identical points
+# The early-point interpolator, one of three identical points
 PNR_PARAMS_interp_farrow := FIRST=0
 # One eighth of the 256-cell correlator bank
 PNR_PARAMS_acq_corr := CELLS=32

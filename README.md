@@ -18,9 +18,9 @@ SystemVerilog for the ASAP7 flow. After synthesis and floorplan
 These figures carry no wire delay, because the ASAP7 libraries have no
 wire-load models and the timing after floorplan uses pin capacitance alone,
 and they leave out every path from `i_rst_n`. No release version is named
-yet, because three layout units have not been laid out with the current RTL
-and port delays, and the layouts of agc and ctrl_regs predate their
-J-saturated flag (Known issues).
+yet, because nco and interp_farrow have not been laid out with the current
+port delays, freq_finalise has not been laid out, and the layouts of agc
+and ctrl_regs predate their J-saturated flag (Known issues).
 
 ## Block diagram
 
@@ -117,7 +117,8 @@ value, and the BUILD register tells them apart.
 ## Running
 
 The test command is `make ci`. `bash .ci/run` installs what is missing and
-calls its targets in the order of the first table.
+calls its targets in the order of the first table. The make targets are
+listed in the following tables.
 
 | Target | Content |
 |---|---|
@@ -170,7 +171,8 @@ reset value in it against the register package and the interface tables.
 The use-case figures are from seed 1 on the reset DLL gains (DLL_KP 2,048,
 DLL_KI 32,768), and those of `make uc3_long` from seed 2. Use cases 1 to 4,
 the corners, the comparison of `make acq_mc` with the RTL trials and the
-coverage were run on the RTL as it stands.
+coverage were run on the RTL as it stands. The figures are given in the
+following table.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -234,8 +236,8 @@ route, and `make pnr-report` prints its table and fails on negative setup or
 hold slack at either corner, on a DRC violation and on an unrouted net.
 glj_acq, glj_interp, glj_freq and glj_ctrl exceed 60,000 cells and are laid
 out as submodules, the correlator bank as a slice of 32 of 256 cells. The
-logic of these four units outside the submodules is not laid out alone (build
-flow, section 6). The units below are laid out with the port delays of the
+logic of glj_acq, glj_interp and glj_ctrl outside their submodules is not
+laid out alone (build flow, section 6). The units below are laid out with the port delays of the
 build flow, section 6.1, and pass every check of the gate. All but agc and
 ctrl_regs are laid out with the current RTL (Known issues).
 
@@ -259,9 +261,8 @@ ctrl_regs are laid out with the current RTL (Known issues).
 | acq_corr (glj_acq_corr, 32 of 256 cells) | 2,576 | 6,452 | 39.9 % | 0 | +858 / +1,378 | +72.39 / +8.80 | 0 | 0 | 4.17 | `make pnr-acq_corr` |
 | freq_input (glj_freq_input) | 6,762 | 16,601 | 40.7 % | 8 | +845 / +1,321 | +23.85 / +0.65 | 0 | 0 | 36.30 | `make pnr-freq_input` |
 
-The units below were laid out with the earlier minimum port delays of 130 ps
-and before the latest changes of the RTL. Their figures
-are not sign-off figures, their reports lack setup at BC and hold at WC, and
+The units below were laid out with the earlier minimum port delays of
+130 ps. Their figures are not sign-off figures, their reports lack setup at BC and hold at WC, and
 `make pnr-report` fails on them until they are laid out again.
 
 | Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Port delays from | Hold repair after route | Make target |
@@ -310,8 +311,7 @@ the suite and are listed in `dv/known_failures.txt`.
   freq_finalise (41,466 cells after synthesis) has never been laid out to the
   end, so `make pnr` fails on these three units. A detailed route holds about
   0.4 GB per 1,000 cells, so two layouts at once must stay below about 50,000
-  cells together on the 24 GB machine, and each of the largest units needs a
-  run of its own (build flow, sections 6.3 and 6.4).
+  cells together on the 24 GB machine (build flow, sections 6.3 and 6.4).
 - The layouts of agc and ctrl_regs in the table above were made before the
   J-saturated flag was added to their loop table and gain table (one table
   bit each and its logic). Their runs with the flag were stopped in
