@@ -292,9 +292,9 @@ the suite and are listed in `dv/known_failures.txt`.
   at half-spacing 4/64. The default 8/64 stays within 0.0013 chip (glj_interp
   design, section 8).
 - The framing, order, grant order and channel order of the record path are
-  proven with source queues of one record (`make formal`), because the
-  solver does not decide queues of two since the order queue was added
-  (formal verification, section 6).
+  proven with source queues of one record (`make formal`), because with the
+  order queue in the path the solver does not decide queues of two (formal
+  verification, section 6).
 - `top_cmd_report_race` bounds the switch of a report against CH_STATUS from
   below only. The record latency is bounded separately by the check that
   every top-level test makes (verification, section 3.4).
