@@ -58,8 +58,8 @@ The targets and their pass criteria are listed in the following table.
        printed as −0.000, DRC violations, unrouted nets)
    * - ``make formal``
      - SymbiYosys (smtbmc, abc pdr)
-     - Every proof of the formal verification document is decided and holds, and the Verilator
-       runs of the proof wrappers pass
+     - Every proof of the formal verification document is decided and
+       holds, and the Verilator runs of the proof wrappers pass
    * - ``make xstart``
      - Yosys netlist of the RTL in Icarus
      - Every control output is known on every clock after reset, from
@@ -216,10 +216,7 @@ driving cell and load of the flow. The flow takes the clock period for that
 call from the first ``set clk_period`` line of the constraints and passes it
 as ``-D 2604``. Yosys puts this value only into a ``{D}`` placeholder of the
 script, and the speed script of the flow has none, so the mapping does not
-depend on the period. The synth step of ``glj_acq_peaks``, run by hand with
-the flow's variables of ``make pnr-acq_peaks``, wrote ``2604`` to its clock
-period file and gave the same netlist, 3,347 cells, as the same step with an
-empty clock period file.
+depend on the period.
 
 The constraints in ``syn/constraints.sdc`` are given in the following table.
 Every input but the clock and every output has its own minimum and maximum
@@ -296,7 +293,7 @@ model and the scoreboard of the RTL tests. The testbench is ``tb_top`` with
 ``dv/gls/glj_top_dut.sv`` in place of ``dv/top/glj_top_dut.sv``. It
 instantiates the netlist without parameters and adds an assertion that no
 output is unknown on any clock out of reset. Verilator has no UDPs, and with
-the cells kept as separate modules it stayed in one pass for over half an
+the cells kept as separate modules it stays in one pass for over half an
 hour. Yosys therefore reads the cell functions from the platform's RVT
 Liberty files and flattens the cells into the units of the netlist
 (``read_liberty -ignore_miss_func``, ``flatten``), while the units keep their
@@ -305,8 +302,8 @@ hierarchy and the macros stay black boxes. The result is written to
 unknown value shows as a random one there, and the unknown-output assertion
 cannot fire.
 
-Verilator in one piece held 9.3 GB for the flattened tracking-only netlist
-and kept it while the C++ was compiled. ``scripts/gls_split.py`` therefore
+Verilator holds 9.3 GB for the flattened tracking-only netlist in one piece
+and keeps it while the C++ is compiled. ``scripts/gls_split.py`` therefore
 splits the flattened netlist into blocks. A block is the largest subtree of
 units below ``glj_top`` with at most ``GLS_BLOCK_LIMIT`` statements (assigns
 and flops). Subtrees of less than a twentieth of the limit stay with
@@ -356,16 +353,15 @@ failure. A missing netlist, a failed Yosys step, split or block build, a
 failed testbench build, a run over ``GLS_TIMEOUT`` and a run without a
 ``PASS`` line all fail.
 
-The steps of a run of ``make gls-acq0_fll0`` (seed 1) are given in the
-following table. The run was made on the netlist of the RTL before the
-changes of the interval length, the finaliser, the timing residual, the
-acquisition timeout, the gain words and the APB reset rule, and section 5.2
-gives the results on the current netlist. It was made with
-``GLS_BLOCK_JOBS=2``, ``GLS_JOBS=3`` and ``GLS_MEMORY_FLOOR_GB=10``, and the
-time spent waiting for memory is left out. Times are wall-clock times on the
-shared machine and vary between runs. The peak is the largest resident set
-of one step, except for the block build, where it is the sum over the
-processes of the script, sampled every 5 s.
+The steps of ``make gls-acq0_fll0`` (seed 1) with ``GLS_BLOCK_JOBS=2``,
+``GLS_JOBS=3`` and ``GLS_MEMORY_FLOOR_GB=10`` are given in the following
+table. Its netlist comes from an RTL without the current interval length,
+finaliser, timing residual, acquisition timeout, gain words and APB reset
+rule. Section 5.2 gives the results on the current netlist. The time spent
+waiting for memory is left out. Times are wall-clock times on the shared
+machine and vary between runs. The peak is the largest resident set of one
+step, except for the block build, where it is the sum over the processes of
+the script, sampled every 5 s.
 
 .. list-table:: Netlist simulation of the tracking-only build
    :header-rows: 1
@@ -401,8 +397,9 @@ The run takes about 25 times as long as the same test on the RTL (9.2 s).
 The default netlist of the same RTL (``make gls-default``, same settings)
 has 3,235,747 statements. The correlator bank of ``glj_acq`` is one module
 of 857,508 statements, which cannot be split and becomes a block of its own.
-The steps of its run (seed 1) are given in the following table. The run
-was made again from the built blocks after a first run was stopped.
+The steps of its run (seed 1) are given in the following table. The
+figures come from two invocations, and the second reuses the blocks built by
+the first.
 
 .. list-table:: Netlist simulation of the default build
    :header-rows: 1
@@ -432,24 +429,18 @@ was made again from the built blocks after a first run was stopped.
 
 ``make xstart-netlist-<build>`` (``scripts/xstart_netlist.sh``) runs the
 X-start testbench ``dv/xstart/tb_xstart.sv`` (formal verification document,
-section 7) on
-the netlist in Icarus with the platform's ``*RVT*.v`` models and
-``empty.v``, so every flop without a reset starts unknown. Icarus does not
-support the edge-sensitive ``ifnone`` paths of the sequential cells. It
+section 7) on the netlist in Icarus with the platform's ``*RVT*.v`` models
+and ``empty.v``, so every flop without a reset starts unknown. Icarus does
+not support the edge-sensitive ``ifnone`` paths of the sequential cells. It
 says so and skips them, which the script accepts because the runs take no
 delays from the cells.
-
-``make xstart-netlist`` passes in both builds on the netlists of the
-current RTL. Its earlier failure and its cause are described in section 5.2.
 
 ``make xstart-netlist-jump`` runs ``dv/xstart/tb_jump_xstart.sv`` in the
 same way on the ``glj_jump`` netlist of the synth step of ``make pnr-jump``
 (``JUMP_NETLIST`` selects another one). After four reset clocks it sends five
 jumps of degree 2 and 25 and checks that ``o_req_ready``, ``o_busy`` and
 ``o_rsp_valid`` are known on every clock and that each response matches a
-bit-serial model. The netlist of the engine without a reset on its row and
-bit counters goes unknown from the first request on, and the netlist with
-the reset passes.
+bit-serial model.
 
 5.2 Netlist simulation results
 ------------------------------
@@ -464,18 +455,14 @@ table.
      - Result
    * - ``make xstart-netlist-acq0_fll0``
      - Passes on the netlist of section 5.3 (compile 44 s at 4.3 GB, run
-       70 s at 1.6 GB). On the netlist before the reset of the ``glj_jump``
-       counters it failed. The control outputs were known in reset and for
-       the first 140 clocks after it, but from the first START_AT on
-       ``m_axis_rec_tvalid``, ``m_axis_rec_tlast`` and ``o_irq`` were
-       unknown.
+       70 s at 1.6 GB)
    * - ``make xstart-netlist-default``
      - Passes on the netlist of section 5.3 (compile 57 s at 6.5 GB, run
-       97 s at 2.3 GB). Before the reset of the ``glj_jump`` counters it
-       failed on the same clock with the same outputs.
+       97 s at 2.3 GB)
    * - ``make xstart-netlist-jump``
      - Passes on the ``glj_jump`` netlist with the reset of its row and bit
-       counters, and fails on the netlist without it
+       counters. A netlist without that reset goes unknown from the first
+       request on and fails
    * - ``make gls-acq0_fll0``
      - ``full_load`` passes on the netlist of section 5.3 (267,879 clocks,
        64 track and 64 event records, 443 gain words, blocks built in
@@ -485,30 +472,31 @@ table.
        one acquisition, 76 track and 66 event records, 513 gain words,
        blocks built in 1,005 s, testbench build 108 s, run 164 s)
 
-The failure of ``make xstart-netlist`` was traced in the ``acq0_fll0``
-netlist. The row counter ``row_pos_r`` of ``glj_jump`` had no reset, and
-synthesis folded its hold path into its load, so its next value depended on
-its own output even on the clock that loads the code degree. The logic gives
-the same value for either output, but the simulation kept it unknown. The
-end-of-table compare then carried the unknown into ``state_r`` and on to the
-start, its event record and the interrupt. The same testbench passes on the
-RTL with the macros mapped. With the row and bit counters of ``glj_jump``
-reset, both netlists of ``glj_top`` pass.
+The row and bit counters of ``glj_jump`` are reset for the netlist
+simulation. Without the reset, synthesis folds the hold path of the row
+counter ``row_pos_r`` into its load, so its next value depends on its own
+output even on the clock that loads the code degree. The logic gives the same
+value for either output, but the simulation keeps it unknown. The
+end-of-table compare carries the unknown into ``state_r`` and on to the
+start, its event record and the interrupt. In both netlists of ``glj_top``
+the control outputs stay known in reset and for the first 140 clocks after
+it, and ``m_axis_rec_tvalid``, ``m_axis_rec_tlast`` and ``o_irq`` are unknown
+from the first START_AT on. The RTL without the reset passes the same
+testbench with the macros mapped.
 
 5.3 Synthesis results
 ---------------------
 
-Both builds were synthesized with their per-channel state in register-file
-tables (section 7.2). The default build maps to 101 ``fakeregfile_32x46``,
+Both builds hold their per-channel state in register-file tables
+(section 7.2). The default build maps to 101 ``fakeregfile_32x46``,
 5 ``fakeregfile_128x64`` and one ``fakeram7_2048x39``, and the build with
 ``ACQ_EN = 0`` and ``FLL_EN = 0`` to 86 and 3 register files. The figures
 are those of the report of ``make synth-default`` and
-``make synth-acq0_fll0`` after floorplan, before placement, with the port
-delays of section 6.1. The ASAP7 libraries have no wire-load models, and
-neither the floorplan nor the report estimates wires, so every net is timed
-with the capacitance of its pins alone and the figures carry no wire delay.
-The report leaves out every path from ``i_rst_n``. The runs were made on the
-RTL as it stands.
+``make synth-acq0_fll0`` on the current RTL after floorplan, before
+placement, with the port delays of section 6.1. The ASAP7 libraries have no
+wire-load models, and neither the floorplan nor the report estimates wires,
+so every net is timed with the capacitance of its pins alone and the figures
+carry no wire delay. The report leaves out every path from ``i_rst_n``.
 
 Setup is met at both corners: +327 ps at WC and +967 ps at BC in the default
 build, +446 ps and +944 ps without acquisition and FLL. Hold, reported with
