@@ -478,11 +478,11 @@ counter ``row_pos_r`` into its load, so its next value depends on its own
 output even on the clock that loads the code degree. The logic gives the same
 value for either output, but the simulation keeps it unknown. The
 end-of-table compare carries the unknown into ``state_r`` and on to the
-start, its event record and the interrupt. In both netlists of ``glj_top``
-the control outputs stay known in reset and for the first 140 clocks after
-it, and ``m_axis_rec_tvalid``, ``m_axis_rec_tlast`` and ``o_irq`` are unknown
-from the first START_AT on. The RTL without the reset passes the same
-testbench with the macros mapped.
+start, its event record and the interrupt, so without the reset
+``m_axis_rec_tvalid``, ``m_axis_rec_tlast`` and ``o_irq`` of either netlist
+of ``glj_top`` go unknown from the first START_AT on. The RTL without the
+reset passes the same testbench with the macros mapped, because its
+simulation does not see the folded path.
 
 5.3 Synthesis results
 ---------------------
