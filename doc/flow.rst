@@ -1003,7 +1003,8 @@ left hold at −23.14 ps. Two repair passes, of 297 and 57 hold buffers, left
 route with its repair took 184 min. The layouts of ``agc`` and
 ``ctrl_regs`` with the J-saturated flag were stopped in detailed route by a
 memory guard when the free memory beside ``freq_input`` fell below 2.5 GB
-and 1.2 GB.
+and 1.2 GB. ``ctrl_regs`` was then laid out again with 2 threads beside
+``freq_finalise``, in 65.4 min, of which detailed route took 53.3 min.
 
 6.4 Results
 -----------
@@ -1013,11 +1014,10 @@ kept in the layout tables of the README. The figures are taken with
 parasitics extracted from the routing and power at the WC corner with the
 default switching activity of the tool. Seventeen units are laid out with
 the constraints of section 5, and they pass every check of
-``make pnr-report`` (table at the end of this section). Fifteen of them
-are laid out with the RTL as it stands. The layouts of ``agc`` and
-``ctrl_regs`` were made before the J-saturated flag was added to their
-loop table and gain table, and their runs with it did not finish
-(section 6.3). ``nco`` and ``interp_farrow`` were laid out with the
+``make pnr-report`` (table at the end of this section). Sixteen of them
+are laid out with the RTL as it stands. The layout of ``agc`` was made
+before the J-saturated flag was added to its loop table, and its run with
+it did not finish (section 6.3). ``nco`` and ``interp_farrow`` were laid out with the
 minimum port delays of 130 ps, ``interp_farrow`` also with the port delays
 taken from the ideal clock. Their reports lack setup at BC and
 hold at WC, so ``make pnr-report`` fails on them until they are laid out
@@ -1085,9 +1085,9 @@ the layout table of the README.
      - −2.22
      - 1
    * - ``ctrl_regs``
-     - 10,667 / 13,696
+     - 10,929 / 13,900
      - 0, 0, 0
-     - +2.99
+     - +2.74
      - 0
    * - ``ctrl_acq``
      - 6,924 / 8,839
@@ -1144,10 +1144,13 @@ and its own clock branch, it is met by +1.78 ps after the repair.
 The paths from the APB address into the read address of the register
 block's configuration table miss hold by 18 ps after the floorplan of
 ``make synth``, with an ideal clock and no repair (section 5.3). In the
-layout of ``ctrl_regs`` they meet hold by +46.7 ps at BC with no hold
-buffer. The address arrives at the register file 221 ps after the clock
+layout of ``ctrl_regs`` they meet hold by +65.1 ps at BC with no hold
+buffer. The address arrives at the register file 250 ps after the clock
 edge, through the input buffer and the wire from the die edge, against a
-required 175 ps, the register file's clock branch plus its 50 ps hold.
+required 185 ps, the register file's clock branch plus its 50 ps hold.
+The worst setup path of ``ctrl_regs`` at WC runs from the input
+``i_state`` to the output ``o_write``, through the unit's logic between
+the two port budgets, with +254 ps.
 
 7. Common cells
 ===============

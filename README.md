@@ -19,8 +19,8 @@ These figures carry no wire delay, because the ASAP7 libraries have no
 wire-load models and the timing after floorplan uses pin capacitance alone,
 and they leave out every path from `i_rst_n`. No release version is named
 yet, because nco and interp_farrow have not been laid out with the current
-port delays, freq_finalise has not been laid out, and the layouts of agc
-and ctrl_regs predate their J-saturated flag (Known issues).
+port delays, freq_finalise has not been laid out, and the layout of agc
+predates its J-saturated flag (Known issues).
 
 ## Block diagram
 
@@ -237,9 +237,9 @@ hold slack at either corner, on a DRC violation and on an unrouted net.
 glj_acq, glj_interp, glj_freq and glj_ctrl exceed 60,000 cells and are laid
 out as submodules, the correlator bank as a slice of 32 of 256 cells. The
 logic of glj_acq, glj_interp and glj_ctrl outside their submodules is not
-laid out alone (build flow, section 6). The units below are laid out with the port delays of the
-build flow, section 6.1, and pass every check of the gate. All but agc and
-ctrl_regs are laid out with the current RTL (Known issues).
+laid out alone (build flow, section 6). The units below are laid out with
+the port delays of the build flow, section 6.1, and pass every check of the
+gate. All but agc are laid out with the current RTL (Known issues).
 
 | Layout unit | Area µm² | Core µm² | Utilisation | Macros | Setup slack at WC / BC, ps | Hold slack at WC / BC, ps | DRC | Unrouted nets | Power, mW | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -250,7 +250,7 @@ ctrl_regs are laid out with the current RTL (Known issues).
 | acq_energy (glj_acq_energy) | 2,024 | 4,981 | 40.6 % | 2 | +1,098 / +1,488 | +30.54 / +2.16 | 0 | 0 | 12.80 | `make pnr-acq_energy` |
 | ctrl_load (glj_ctrl_load) | 1,478 | 3,354 | 44.1 % | 6 | +514 / +797 | +36.22 / +2.19 | 0 | 0 | 14.50 | `make pnr-ctrl_load` |
 | ctrl_rec (glj_ctrl_rec) | 5,034 | 12,278 | 41.0 % | 3 | +561 / +970 | +62.22 / +3.00 | 0 | 0 | 13.60 | `make pnr-ctrl_rec` |
-| ctrl_regs (glj_ctrl_regs), before the J-saturated flag | 2,138 | 7,488 | 28.6 % | 7 | +513 / +797 | +37.02 / +2.99 | 0 | 0 | 16.40 | `make pnr-ctrl_regs` |
+| ctrl_regs (glj_ctrl_regs) | 2,153 | 7,582 | 28.4 % | 7 | +254 / +682 | +48.68 / +2.73 | 0 | 0 | 16.40 | `make pnr-ctrl_regs` |
 | ctrl_acq (glj_ctrl_acq) | 1,604 | 3,570 | 44.9 % | 5 | +212 / +653 | +22.11 / +2.25 | 0 | 0 | 12.30 | `make pnr-ctrl_acq` |
 | agc (glj_agc), before the J-saturated flag | 4,377 | 10,554 | 41.5 % | 6 | +787 / +960 | +13.08 / +1.48 | 0 | 0 | 34.30 | `make pnr-agc` |
 | interp_dll (glj_dll) | 1,052 | 2,585 | 40.7 % | 2 | +935 / +1,718 | +18.61 / +2.09 | 0 | 0 | 6.62 | `make pnr-interp_dll` |
@@ -312,11 +312,10 @@ the suite and are listed in `dv/known_failures.txt`.
   end, so `make pnr` fails on these three units. A detailed route holds about
   0.4 GB per 1,000 cells, so two layouts at once must stay below about 50,000
   cells together on the 24 GB machine (build flow, sections 6.3 and 6.4).
-- The layouts of agc and ctrl_regs in the table above were made before the
-  J-saturated flag was added to their loop table and gain table (one table
-  bit each and its logic). Their runs with the flag were stopped in
-  detailed route for want of memory beside freq_input (build flow, section
-  6.3).
+- The layout of agc in the table above was made before the J-saturated flag
+  was added to its loop table (one table bit and its logic). Its run with
+  the flag was stopped in detailed route for want of memory beside
+  freq_input (build flow, section 6.3).
 - In the build without FLL the model does not compare the saturation bit of
   a record whose F_N lies near or beyond its limit (verification, section
   2.2).
