@@ -634,8 +634,10 @@ A unit laid out alone sees its neighbours only through the port delays of
 section 5. They are taken at a register's clock pin, so they move with the
 clock insertion delay of the unit, some 200 ps to 250 ps at WC. Against the
 ideal clock every input would miss hold by about that delay, and the clock
-tree step of ``freq_finalise`` stopped at the resizer's buffer limit after
-4,936 hold buffers with −165 ps left.
+tree step of ``freq_finalise`` reaches the resizer's buffer limit after
+4,936 hold buffers with −165 ps left. With the delays taken at the clock
+pin, the same step repairs 320 endpoints with 444 hold buffers
+(``make pnr-freq_finalise``).
 
 Hold at the ports is checked with inputs that change 32 ps after the clock
 and outputs that must hold for 50 ps after it, the figures of a port wired
@@ -982,14 +984,16 @@ the flow's elapsed times per step. The first detailed route of
      - 20.8
      - 27.3
 
-Detailed route holds about 0.4 GB of memory per 1,000 cells of the unit.
-The first detailed route of ``freq_segment`` was stopped by the kernel for
+Detailed route holds 0.2 GB to 0.6 GB of memory per 1,000 cells of the
+unit, for example 14.7 GB in ``freq_finalise`` (41,026 cells after
+synthesis) and 6.2 GB in ``ctrl_regs`` (10,929 cells). The first detailed
+route of ``freq_segment`` was stopped by the kernel for
 want of memory at about 13 GB, while the detailed route of ``ctrl_rec`` held
 11 GB beside it, and ``freq_segment`` was routed again from its global
 route beside smaller units. Two layouts at a time must stay below about
-50,000 cells together on the 24 GB machine, so beside ``freq_input`` or
-``freq_finalise``, of about 42,000 cells each, only a unit below about
-8,000 cells can run.
+21 GB together on the 24 GB machine, so beside ``freq_input`` or
+``freq_finalise``, of about 42,000 cells each, only a unit of about
+11,000 cells can run.
 
 ``interp_dll`` and ``freq_fll`` were laid out again with the saturation
 flags, with 2 threads each, beside ``freq_input`` and the synthesis and
@@ -1003,8 +1007,10 @@ left hold at −23.14 ps. Two repair passes, of 297 and 57 hold buffers, left
 route with its repair took 184 min. The layouts of ``agc`` and
 ``ctrl_regs`` with the J-saturated flag were stopped in detailed route by a
 memory guard when the free memory beside ``freq_input`` fell below 2.5 GB
-and 1.2 GB. ``ctrl_regs`` was then laid out again with 2 threads beside
-``freq_finalise``, in 65.4 min, of which detailed route took 53.3 min.
+and 1.2 GB. ``freq_finalise`` ran with 6 threads beside ``ctrl_regs``
+with 2 threads. It took 82.8 min, of which detailed route with its repair
+took 63.5 min, and ``ctrl_regs`` took 65.4 min, of which detailed route
+took 53.3 min.
 
 6.4 Results
 -----------
@@ -1012,17 +1018,16 @@ and 1.2 GB. ``ctrl_regs`` was then laid out again with 2 threads beside
 The figures of every unit laid out are printed by ``make pnr-report`` and
 kept in the layout tables of the README. The figures are taken with
 parasitics extracted from the routing and power at the WC corner with the
-default switching activity of the tool. Seventeen units are laid out with
+default switching activity of the tool. Eighteen units are laid out with
 the constraints of section 5, and they pass every check of
-``make pnr-report`` (table at the end of this section). Sixteen of them
+``make pnr-report`` (table at the end of this section). Seventeen of them
 are laid out with the RTL as it stands. The layout of ``agc`` was made
 before the J-saturated flag was added to its loop table, and its run with
-it did not finish (section 6.3). ``nco`` and ``interp_farrow`` were laid out with the
-minimum port delays of 130 ps, ``interp_farrow`` also with the port delays
-taken from the ideal clock. Their reports lack setup at BC and
-hold at WC, so ``make pnr-report`` fails on them until they are laid out
-again. ``freq_finalise`` has not been laid out to the end, because it
-needs a run of its own (section 6.3).
+it did not finish (section 6.3). ``nco`` and ``interp_farrow`` were laid
+out with the minimum port delays of 130 ps, ``interp_farrow`` also with
+the port delays taken from the ideal clock. Their reports lack setup at BC
+and hold at WC, so ``make pnr-report`` fails on them until they are laid
+out again.
 
 The units with a negative figure in the fourth column of the table at the
 end of this section meet hold after the repair passes of its last column,
@@ -1134,6 +1139,11 @@ the layout table of the README.
      - 0, 42, 354
      - −23.14
      - 2
+   * - ``freq_finalise``
+     - 41,026 / 40,476
+     - 444, 0, 13
+     - −0.89
+     - 1
 
 The worst hold path of ``head`` at BC runs from the input ``i_arm`` to the
 write data of its arm table (``fakeregfile_32x46``), which the load
