@@ -1010,7 +1010,9 @@ memory guard when the free memory beside ``freq_input`` fell below 2.5 GB
 and 1.2 GB. ``freq_finalise`` ran with 6 threads beside ``ctrl_regs``
 with 2 threads. It took 82.8 min, of which detailed route with its repair
 took 63.5 min, and ``ctrl_regs`` took 65.4 min, of which detailed route
-took 53.3 min.
+took 53.3 min. ``interp_farrow`` then ran with 4 threads beside ``agc``
+with 2 threads and the tests, in 41.1 min, of which detailed route took
+30.7 min, and it held up to 8.0 GB in detailed route and needed no repair.
 
 6.4 Results
 -----------
@@ -1018,16 +1020,14 @@ took 53.3 min.
 The figures of every unit laid out are printed by ``make pnr-report`` and
 kept in the layout tables of the README. The figures are taken with
 parasitics extracted from the routing and power at the WC corner with the
-default switching activity of the tool. Eighteen units are laid out with
+default switching activity of the tool. Nineteen units are laid out with
 the constraints of section 5, and they pass every check of
-``make pnr-report`` (table at the end of this section). Seventeen of them
+``make pnr-report`` (table at the end of this section). Eighteen of them
 are laid out with the RTL as it stands. The layout of ``agc`` was made
 before the J-saturated flag was added to its loop table, and its run with
-it did not finish (section 6.3). ``nco`` and ``interp_farrow`` were laid
-out with the minimum port delays of 130 ps, ``interp_farrow`` also with
-the port delays taken from the ideal clock. Their reports lack setup at BC
-and hold at WC, so ``make pnr-report`` fails on them until they are laid
-out again.
+it did not finish (section 6.3). ``nco`` was laid out with the minimum
+port delays of 130 ps. Its report lacks setup at BC and hold at WC, so
+``make pnr-report`` fails on it until it is laid out again.
 
 The units with a negative figure in the fourth column of the table at the
 end of this section meet hold after the repair passes of its last column,
@@ -1144,6 +1144,11 @@ the layout table of the README.
      - 444, 0, 13
      - −0.89
      - 1
+   * - ``interp_farrow``
+     - 25,942 / 24,776
+     - 0, 0, 0
+     - +9.08
+     - 0
 
 The worst hold path of ``head`` at BC runs from the input ``i_arm`` to the
 write data of its arm table (``fakeregfile_32x46``), which the load

@@ -18,8 +18,7 @@ SystemVerilog for the ASAP7 flow. After synthesis and floorplan
 These figures carry no wire delay, because the ASAP7 libraries have no
 wire-load models and the timing after floorplan uses pin capacitance alone,
 and they leave out every path from `i_rst_n`. No release version is named
-yet, because nco and interp_farrow have not been laid out with the current
-port delays, and the layout of agc predates its J-saturated flag (Known
+yet, because nco has not been laid out with the current port delays, and the layout of agc predates its J-saturated flag (Known
 issues).
 
 ## Block diagram
@@ -259,17 +258,17 @@ gate. All but agc are laid out with the current RTL (Known issues).
 | acq_decide (glj_acq_decide) | 1,672 | 4,081 | 41.0 % | 0 | +573 / +1,222 | +23.40 / +2.55 | 0 | 0 | 3.93 | `make pnr-acq_decide` |
 | jump (glj_jump) | 3,706 | 9,063 | 40.9 % | 0 | +1,109 / +1,500 | +51.71 / +4.86 | 0 | 0 | 4.52 | `make pnr-jump` |
 | acq_corr (glj_acq_corr, 32 of 256 cells) | 2,576 | 6,452 | 39.9 % | 0 | +858 / +1,378 | +72.39 / +8.80 | 0 | 0 | 4.17 | `make pnr-acq_corr` |
+| interp_farrow (glj_interp_farrow, early point) | 3,363 | 8,358 | 40.2 % | 0 | +1,066 / +1,564 | +19.16 / +9.08 | 0 | 0 | 57.30 | `make pnr-interp_farrow` |
 | freq_finalise (glj_finalise) | 7,188 | 17,460 | 41.2 % | 12 | +1,027 / +1,425 | +23.86 / +2.33 | 0 | 0 | 37.70 | `make pnr-freq_finalise` |
 | freq_input (glj_freq_input) | 6,762 | 16,601 | 40.7 % | 8 | +845 / +1,321 | +23.85 / +0.65 | 0 | 0 | 36.30 | `make pnr-freq_input` |
 
-The units below were laid out with the earlier minimum port delays of
-130 ps. Their figures are not sign-off figures, their reports lack setup at BC and hold at WC, and
-`make pnr-report` fails on them until they are laid out again.
+The unit below was laid out with the earlier minimum port delays of 130 ps.
+Its figures are not sign-off figures, its report lacks setup at BC and hold
+at WC, and `make pnr-report` fails on it until it is laid out again.
 
 | Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Port delays from | Hold repair after route | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | nco (glj_nco) | 5,760 | 14,197 | 40.6 % | 2 | +1,161 / 0 | +1.6 | 0 | 9.83 | register clock | yes, one pass | `make pnr-nco` |
-| interp_farrow (glj_interp_farrow, early point) | 3,417 | 8,358 | 40.9 % | 0 | +1,070 / 0 | +27 | 0 | 57.30 | ideal clock | yes, none needed | `make pnr-interp_farrow` |
 
 ## Known issues
 
@@ -308,8 +307,8 @@ the suite and are listed in `dv/known_failures.txt`.
 - The 2,604 ps target reaches ABC, but the flow's ABC script has no place
   for it, so the mapping is the same with and without it (build flow,
   section 5).
-- nco and interp_farrow are not laid out with the current port delays, so
-  `make pnr` fails on these two units. A detailed route holds 0.2 GB to
+- nco is not laid out with the current port delays, so `make pnr` fails on
+  this unit. A detailed route holds 0.2 GB to
   0.6 GB per 1,000 cells, so the largest units run beside one small unit at
   most on the 24 GB machine (build flow, sections 6.3 and 6.4).
 - The layout of agc in the table above was made before the J-saturated flag
