@@ -1013,6 +1013,8 @@ took 63.5 min, and ``ctrl_regs`` took 65.4 min, of which detailed route
 took 53.3 min. ``interp_farrow`` then ran with 4 threads beside ``agc``
 with 2 threads and the tests, in 41.1 min, of which detailed route took
 30.7 min, and it held up to 8.0 GB in detailed route and needed no repair.
+``agc`` took 91.7 min, of which detailed route took 72.8 min, and held up
+to 8.8 GB in detailed route.
 
 6.4 Results
 -----------
@@ -1021,11 +1023,8 @@ The figures of every unit laid out are printed by ``make pnr-report`` and
 kept in the layout tables of the README. The figures are taken with
 parasitics extracted from the routing and power at the WC corner with the
 default switching activity of the tool. Nineteen units are laid out with
-the constraints of section 5, and they pass every check of
-``make pnr-report`` (table at the end of this section). Eighteen of them
-are laid out with the RTL as it stands. The layout of ``agc`` was made
-before the J-saturated flag was added to its loop table, and its run with
-it did not finish (section 6.3). ``nco`` was laid out with the minimum
+the constraints of section 5 and the RTL as it stands, and they pass every
+check of ``make pnr-report`` (table at the end of this section). ``nco`` was laid out with the minimum
 port delays of 130 ps. Its report lacks setup at BC and hold at WC, so
 ``make pnr-report`` fails on it until it is laid out again.
 
@@ -1100,9 +1099,9 @@ the layout table of the README.
      - −5.40
      - 2
    * - ``agc``
-     - 27,867 / 28,698
-     - 101, 40, 0
-     - +1.48
+     - 27,451 / 28,357
+     - 90, 9, 0
+     - +3.66
      - 0
    * - ``interp_dll``
      - 6,411 / 6,396

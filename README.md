@@ -18,7 +18,7 @@ SystemVerilog for the ASAP7 flow. After synthesis and floorplan
 These figures carry no wire delay, because the ASAP7 libraries have no
 wire-load models and the timing after floorplan uses pin capacitance alone,
 and they leave out every path from `i_rst_n`. No release version is named
-yet, because nco has not been laid out with the current port delays, and the layout of agc predates its J-saturated flag (Known
+yet, because nco has not been laid out with the current port delays (Known
 issues).
 
 ## Block diagram
@@ -238,7 +238,7 @@ out as submodules, the correlator bank as a slice of 32 of 256 cells. The
 logic of glj_acq, glj_interp and glj_ctrl outside their submodules is not
 laid out alone (build flow, section 6). The units below are laid out with
 the port delays of the build flow, section 6.1, and pass every check of the
-gate. All but agc are laid out with the current RTL (Known issues).
+gate. All of them are laid out with the current RTL.
 
 | Layout unit | Area µm² | Core µm² | Utilisation | Macros | Setup slack at WC / BC, ps | Hold slack at WC / BC, ps | DRC | Unrouted nets | Power, mW | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -251,7 +251,7 @@ gate. All but agc are laid out with the current RTL (Known issues).
 | ctrl_rec (glj_ctrl_rec) | 5,034 | 12,278 | 41.0 % | 3 | +561 / +970 | +62.22 / +3.00 | 0 | 0 | 13.60 | `make pnr-ctrl_rec` |
 | ctrl_regs (glj_ctrl_regs) | 2,153 | 7,582 | 28.4 % | 7 | +254 / +682 | +48.68 / +2.73 | 0 | 0 | 16.40 | `make pnr-ctrl_regs` |
 | ctrl_acq (glj_ctrl_acq) | 1,604 | 3,570 | 44.9 % | 5 | +212 / +653 | +22.11 / +2.25 | 0 | 0 | 12.30 | `make pnr-ctrl_acq` |
-| agc (glj_agc), before the J-saturated flag | 4,377 | 10,554 | 41.5 % | 6 | +787 / +960 | +13.08 / +1.48 | 0 | 0 | 34.30 | `make pnr-agc` |
+| agc (glj_agc) | 4,340 | 10,444 | 41.6 % | 6 | +643 / +927 | +16.72 / +3.66 | 0 | 0 | 34.90 | `make pnr-agc` |
 | interp_dll (glj_dll) | 1,052 | 2,585 | 40.7 % | 2 | +935 / +1,718 | +18.61 / +2.09 | 0 | 0 | 6.62 | `make pnr-interp_dll` |
 | freq_segment (glj_freq_segment) | 7,245 | 17,176 | 42.2 % | 15 | +707 / +1,275 | +11.97 / +0.61 | 0 | 0 | 46.60 | `make pnr-freq_segment` |
 | freq_fll (glj_fll) | 1,591 | 3,833 | 41.5 % | 4 | +890 / +973 | +48.99 / +2.13 | 0 | 0 | 12.90 | `make pnr-freq_fll` |
@@ -311,10 +311,6 @@ the suite and are listed in `dv/known_failures.txt`.
   this unit. A detailed route holds 0.2 GB to
   0.6 GB per 1,000 cells, so the largest units run beside one small unit at
   most on the 24 GB machine (build flow, sections 6.3 and 6.4).
-- The layout of agc in the table above was made before the J-saturated flag
-  was added to its loop table (one table bit and its logic). Its run with
-  the flag was stopped in detailed route for want of memory beside
-  freq_input (build flow, section 6.3).
 - In the build without FLL the model does not compare the saturation bit of
   a record whose F_N lies near or beyond its limit (verification, section
   2.2).
