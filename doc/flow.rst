@@ -643,10 +643,10 @@ Hold at the ports is checked with inputs that change 32 ps after the clock
 and outputs that must hold for 50 ps after it, the figures of a port wired
 straight between registers (section 5). The skew between the clock trees
 of two units is not modelled, because ``glj_top`` is not timed after a
-clock tree. The layouts made before
-these minimum delays took 130 ps (5 % of the period) on both sides of every
-port, which credited each input with about 95 ps that its neighbour does not
-give. Section 6.4 says which layouts ran with which delays.
+clock tree. The layouts made before these minimum delays took 130 ps (5 %
+of the period) on both sides of every port, which credited each input with
+about 95 ps that its neighbour does not give. Section 6.4 says which
+layouts ran with which delays.
 
 6.2 Hold after detailed route
 -----------------------------
@@ -1024,9 +1024,10 @@ kept in the layout tables of the README. The figures are taken with
 parasitics extracted from the routing and power at the WC corner with the
 default switching activity of the tool. Nineteen units are laid out with
 the constraints of section 5 and the RTL as it stands, and they pass every
-check of ``make pnr-report`` (table at the end of this section). ``nco`` was laid out with the minimum
-port delays of 130 ps. Its report lacks setup at BC and hold at WC, so
-``make pnr-report`` fails on it until it is laid out again.
+check of ``make pnr-report`` (table at the end of this section). ``nco``
+was laid out with the minimum port delays of 130 ps. Its report lacks
+setup at BC and hold at WC, so ``make pnr-report`` fails on it until it is
+laid out again.
 
 The units with a negative figure in the fourth column of the table at the
 end of this section meet hold after the repair passes of its last column,

@@ -308,9 +308,9 @@ the suite and are listed in `dv/known_failures.txt`.
   for it, so the mapping is the same with and without it (build flow,
   section 5).
 - nco is not laid out with the current port delays, so `make pnr` fails on
-  this unit. A detailed route holds 0.2 GB to
-  0.6 GB per 1,000 cells, so the largest units run beside one small unit at
-  most on the 24 GB machine (build flow, sections 6.3 and 6.4).
+  this unit. A detailed route holds 0.2 GB to 0.6 GB per 1,000 cells, so
+  the largest units run beside one small unit at most on the 24 GB machine
+  (build flow, sections 6.3 and 6.4).
 - In the build without FLL the model does not compare the saturation bit of
   a record whose F_N lies near or beyond its limit (verification, section
   2.2).
