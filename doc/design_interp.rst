@@ -587,9 +587,9 @@ floorplan (``make synth-default``) are listed below.
    * - Item
      - Result
    * - Cells
-     - 125,137
+     - 126,416
    * - Flops
-     - 13,516
+     - 13,539
    * - Macros
      - 19 fakeregfile_32x46 tiles (section 2.2)
    * - Worst setup slack into and out of the unit

@@ -203,8 +203,8 @@ spur under its own window leakage.
 
 With ``GLJ_MACROS`` the phase and frequency tables take one
 fakeregfile_32x46 tile each. In the ACQ_EN = 0, FLL_EN = 0 build synthesized
-at the slow corner (``make synth-acq0_fll0``), ``glj_nco`` is 40,611 cells, of which 3,598 are flops,
-and two macros after floorplan, with at least 1,287 ps of setup slack on
+at the slow corner (``make synth-acq0_fll0``), ``glj_nco`` is 40,336
+cells, of which 3,598 are flops, and two macros after floorplan, with at least 1,287 ps of setup slack on
 paths into and out of the unit at 2,604 ps. The unit has no build parameter,
 so the default build holds the same logic.
 

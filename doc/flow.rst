@@ -353,79 +353,17 @@ failure. A missing netlist, a failed Yosys step, split or block build, a
 failed testbench build, a run over ``GLS_TIMEOUT`` and a run without a
 ``PASS`` line all fail.
 
-The steps of ``make gls-acq0_fll0`` (seed 1) with ``GLS_BLOCK_JOBS=2``,
-``GLS_JOBS=3`` and ``GLS_MEMORY_FLOOR_GB=10`` are given in the following
-table. Its netlist comes from an RTL without the current interval length,
-finaliser, timing residual, acquisition timeout, gain words and APB reset
-rule. Section 5.2 gives the results on the current netlist. The time spent
-waiting for memory is left out. Times are wall-clock times on the shared
-machine and vary between runs. The peak is the largest resident set of one
-step, except for the block build, where it is the sum over the processes of
-the script, sampled every 5 s.
-
-.. list-table:: Netlist simulation of the tracking-only build
-   :header-rows: 1
-
-   * - Step
-     - Content
-     - Time
-     - Peak memory
-   * - Cell functions
-     - Yosys, 2,071,683 statements written
-     - 3 min 20 s
-     - 4.1 GB
-   * - Split
-     - 16 blocks of 25,332 to 227,766 statements, 93,581 left with
-       ``glj_top``
-     - 15 s
-     -
-   * - Block build
-     - Verilator and C++ of the 16 blocks
-     - 11 min 40 s
-     - 1.9 GB (one block at most 1.0 GB)
-   * - Testbench build
-     - Verilator and C++ of ``tb_top``, ``glj_top`` and the wrappers
-     - 2 min 14 s
-     - 0.7 GB with the run
-   * - Run
-     - ``full_load``, 698 µs of simulated time
-     - 3 min 52 s
-     - 30 MB allocated by the model
-
-The run takes about 25 times as long as the same test on the RTL (9.2 s).
-
-The default netlist of the same RTL (``make gls-default``, same settings)
-has 3,235,747 statements. The correlator bank of ``glj_acq`` is one module
-of 857,508 statements, which cannot be split and becomes a block of its own.
-The steps of its run (seed 1) are given in the following table. The
-figures come from two invocations, and the second reuses the blocks built by
-the first.
-
-.. list-table:: Netlist simulation of the default build
-   :header-rows: 1
-
-   * - Step
-     - Content
-     - Time
-     - Peak memory
-   * - Cell functions
-     - Yosys, 3,235,747 statements written
-     - 4 min 30 s
-     - 6.6 GB
-   * - Split and block build
-     - 23 blocks of 19,767 to 857,508 statements, 138,527 left with
-       ``glj_top``
-     - 19 min 40 s
-     - 4.6 GB (the correlator bank alone 3.7 GB in Verilator for 5 min, then
-       5 min of C++)
-   * - Testbench build
-     - Verilator and C++ of ``tb_top``, ``glj_top`` and the wrappers
-     - 2 min 27 s
-     - 0.7 GB allocated by Verilator
-   * - Run
-     - ``full_load``, acquisition included
-     - 16 min 47 s
-     - 48 MB
+The steps are the cell functions written by Yosys, the split of the
+netlist into blocks, the Verilator and C++ build of the blocks, the build
+of the testbench and the run, and their times are given in section 5.2.
+The default netlist has about 3.2 million statements and the tracking-only
+netlist about 2.1 million. The correlator bank of ``glj_acq`` is one module
+of about 860,000 statements, which cannot be split and becomes a block of
+its own. Writing the cell functions takes about 6.6 GB for the default
+netlist and 4.1 GB for the tracking-only one. The block build of the
+default netlist holds about 4.6 GB in all, 3.7 GB of it in Verilator for
+the correlator bank. ``GLS_MEMORY_FLOOR_GB`` makes each heavy step wait
+for that much free memory on a shared machine.
 
 ``make xstart-netlist-<build>`` (``scripts/xstart_netlist.sh``) runs the
 X-start testbench ``dv/xstart/tb_xstart.sv`` (formal verification document,
@@ -595,8 +533,8 @@ are larger and are laid out as their submodules, each below 60,000 cells, or
 as a slice. Their cell counts are listed in the following table, the whole
 unit from the report of ``make synth-default`` and the parts from the cell
 statistics of the same run before the floorplan
-(``build/synth/default/reports/asap7/glj_top/base/synth_stat.txt``). The
-logic of these units outside the listed parts is not laid out alone. It is
+(``build/synth/default/reports/asap7/glj_top/base/synth_stat.txt``), so
+the parts and the whole do not add up exactly. The logic of these units outside the listed parts is not laid out alone. It is
 the own logic of ``glj_ctrl`` (9,208 cells, and 567 in its check table)
 and of ``glj_interp`` (9,764 cells, and 2,275 in its context, loop and
 configuration tables) and the own logic, replica lane and sample buffer of
@@ -663,9 +601,9 @@ global route and detailed route, and the parasitics are extracted again, up
 to three times (``GLJ_ROUTE_HOLD_PASSES``). A unit that meets hold after
 extraction is left unchanged. The repaired database is the one that the fill
 step, ``scripts/pnr_metrics.tcl`` and the report read, and the DRC count of
-the report is that of the last route. A margin for the earlier repairs can
-still be set per unit (``PNR_HOLD_MARGIN_<unit>`` in ``syn/pnr.mk``), and no
-unit uses one.
+the report is that of the last route. The repairs in the clock tree step
+and after global route can take a margin per unit
+(``PNR_HOLD_MARGIN_<unit>`` in ``syn/pnr.mk``), and no unit sets one.
 
 The paths that miss without the script end at register-file inputs
 (``wdata_in``, ``waddr_in`` and ``raddr_in`` of ``fakeregfile_128x64``) that
@@ -711,10 +649,10 @@ of the worst endpoint of ``acq_energy`` (``ord6_r[1]`` to ``wdata_in[33]`` of
      - −6.3
 
 The last repair before detailed route leaves +0.7 ps on this path, and
-extraction moves the skew by a further 5.5 ps. After extraction, 38
+extraction moves the skew by a further 5.4 ps. After extraction, 38
 endpoints of ``acq_energy`` miss hold, all of them register-file inputs (32
 write data bits of ``u_str_ram``, two write data, two write address and two
-read address bits of ``u_ord_ram``). A margin in the earlier repairs is not
+read address bits of ``u_ord_ram``). A margin in the repairs before detailed route is not
 confined to such paths, because it applies to every endpoint at both
 corners, so the repair is made after detailed route, on extracted
 parasitics and only where hold is negative.
@@ -722,135 +660,13 @@ parasitics and only where hold is negative.
 6.3 Run time
 ------------
 
-The step times of ``acq_energy`` (10,467 cells after synthesis, 4 threads,
-with a second layout run on the machine) are given in the following table.
-They are taken from the per-step logs of the flow and its elapsed-time
-summary.
+Detailed route, with the repair of section 6.2, takes most of every layout
+run, and global route, with its pin access, comes second. The step times of
+three units that ran with 3 threads, two layouts at a time beside
+simulation jobs, are given in the following table, from the elapsed-time
+summary of the flow.
 
-.. list-table:: Step times of acq_energy
-   :header-rows: 1
-
-   * - Step
-     - Time, s
-     - Largest part
-   * - Synthesis
-     - 77
-     - ABC, 60 s
-   * - Floorplan and macro placement
-     - 46
-     -
-   * - Placement
-     - 301
-     - Global placement, 144 s on one thread
-   * - Clock tree
-     - 61
-     - Clock tree synthesis, 18 s
-   * - Global route
-     - 229
-     - Pin access, 149 s
-   * - Detailed route
-     - 1415
-     - Iterations 0 and 1, 899 s, and pin access, 273 s
-   * - Fill and ``scripts/pnr_metrics.tcl``
-     - 35
-     -
-   * - Total
-     - 2164
-     -
-
-Detailed route takes two thirds of the run. Its first two iterations route
-every net, and the violations then fall from 112 to none in four short
-iterations (iterations 2 to 5 take 3.5 min), so the route does not stall on
-DRC near the macro pins and a lower iteration limit would save nothing. Pin
-access is computed twice, in the global-route step and again in detailed
-route, and costs 7 min in all. Antenna repair had nothing to do, and the
-hold repair after global route and the metrics script take less than 30 s
-each. Global placement without its timing and routability modes
-(``GPL_TIMING_DRIVEN = 0``, ``GPL_ROUTABILITY_DRIVEN = 0``) takes 41 s
-instead of 144 s on the same input, but the wire length rises by 16 %,
-which detailed route would have to pay for, so neither is set.
-
-Two larger units show the same split. Both ran with
-4 threads beside another layout and other jobs on the machine, and their
-step times are given in the following table.
-
-.. list-table:: Step times of acq_corr and interp_farrow, min
-   :header-rows: 1
-
-   * - Step
-     - acq_corr (20,963 cells)
-     - interp_farrow (25,942 cells)
-   * - Synthesis
-     - 1.6
-     - 9.7
-   * - Floorplan and placement
-     - 7.1
-     - 11.9
-   * - Clock tree
-     - 1.8
-     - 3.9
-   * - Global route
-     - 14.5
-     - 17.8
-   * - Detailed route, with the check of section 6.2 in interp_farrow
-     - 60.2
-     - 40.1
-   * - Total, fill included
-     - 85.4
-     - 83.5
-
-Detailed route stays the largest step, and global route, with its pin
-access, the second.
-
-The runs with the repair of section 6.2 spend a further 18 to 34 minutes in
-it, most of it in the second detailed route. Their step times are given in
-the following table. ``acq_energy`` and ``track`` ran with 3 threads and
-``nco`` with 4, beside each other and beside synthesis and simulation jobs
-on the machine.
-
-.. list-table:: Step times of the runs with the repair after detailed route, min
-   :header-rows: 1
-
-   * - Step
-     - acq_energy (10,565 cells)
-     - track (11,330 cells)
-     - nco (39,986 cells)
-   * - Synthesis
-     - 1.7
-     - 0.7
-     - 6.2
-   * - Floorplan and placement
-     - 4.3
-     - 4.4
-     - 17.8
-   * - Clock tree
-     - 1.3
-     - 0.9
-     - 3.3
-   * - Global route
-     - 5.7
-     - 5.7
-     - 15.1
-   * - Detailed route
-     - 31.2
-     - 32.2
-     - 62.8
-   * - Repair after detailed route, second route included
-     - 21.4
-     - 18.4
-     - 33.9
-   * - Total, fill included
-     - 66.6
-     - 62.8
-     - 140.2
-
-The cell counts are those after the layout.
-
-The runs with the constraints of section 5 ran with 3 threads, two layouts
-at a time, beside simulation jobs on the machine. Their step times are given
-in the following table, from the elapsed-time summary of the flow.
-
-.. list-table:: Step times of the runs with the constraints of section 5, min
+.. list-table:: Step times of head, acq_peaks and interp_halfband, min
    :header-rows: 1
 
    * - Step
@@ -886,135 +702,110 @@ in the following table, from the elapsed-time summary of the flow.
      - 8.3
      - 72.3
 
-Detailed route of ``head`` ran 18 iterations before it reached no violation,
-and its repair after detailed route took one pass. ``interp_halfband``
-reached no violation in 4 iterations and needed no repair after detailed
-route.
+The cell counts are those after the layout. Detailed route of ``head`` ran
+18 iterations before it reached no violation, and its repair after detailed
+route took one pass. ``interp_halfband`` reached no violation in 4
+iterations and needed no repair after detailed route. Pin access is
+computed twice, in the global-route step and again in detailed route.
+Global placement without its timing and routability modes
+(``GPL_TIMING_DRIVEN = 0``, ``GPL_ROUTABILITY_DRIVEN = 0``) takes 41 s
+instead of 144 s on ``acq_energy``, but the wire length rises by 16 %,
+which detailed route would have to pay for, so neither is set.
 
-Eleven further units with the same constraints ran two at a time,
-with the threads given in the following table. The times are the sums of
-the flow's elapsed times per step. The first detailed route of
-``freq_segment``, which was stopped, is not counted.
+The run times of the other units are given in the following table, as the
+sums of the flow's elapsed times per step. They ran two at a time with the
+threads of the table, beside simulation and synthesis jobs. The run times
+of the layouts of ``track`` and ``acq_energy`` were not kept.
 
-.. list-table:: Run times of the second set of layouts with the constraints of section 5, min
+.. list-table:: Run times of the layouts, min
    :header-rows: 1
 
    * - Unit
      - Cells after synthesis
      - Threads
-     - Synthesis to clock tree
-     - Global route
      - Detailed route, repair included
      - Total
    * - ``ctrl_load``
      - 5,520
      - 4
-     - 1.9
-     - 0.8
      - 7.9
      - 10.7
-   * - ``ctrl_rec``
-     - 29,242
-     - 4
-     - 6.3
-     - 5.3
-     - 44.7
-     - 56.5
-   * - ``ctrl_regs``
-     - 10,667
-     - 4
-     - 5.1
-     - 1.5
-     - 14.2
-     - 21.0
+   * - ``interp_dll``
+     - 6,411
+     - 2
+     - 31.9
+     - 38.9
    * - ``ctrl_acq``
      - 6,924
      - 3
-     - 2.2
-     - 1.3
      - 24.2
      - 27.8
-   * - ``agc``
-     - 27,867
-     - 5
-     - 5.6
-     - 3.0
-     - 17.9
-     - 26.6
-   * - ``interp_dll``
-     - 6,536
-     - 3
-     - 1.8
-     - 1.0
-     - 7.6
-     - 10.5
-   * - ``freq_segment``
-     - 32,312
-     - 4, detailed route 5
-     - 5.9
-     - 6.8
-     - 31.8
-     - 44.6
    * - ``freq_fll``
-     - 8,495
-     - 3
-     - 2.0
-     - 1.2
-     - 6.8
-     - 10.2
+     - 8,394
+     - 2
+     - 36.8
+     - 45.1
+   * - ``ctrl_regs``
+     - 10,929
+     - 2
+     - 53.3
+     - 65.4
    * - ``acq_decide``
      - 12,431
      - 3
-     - 2.9
-     - 1.4
      - 9.8
      - 14.2
-   * - ``jump``
-     - 25,861
-     - 4
-     - 4.7
-     - 3.4
-     - 27.2
-     - 35.4
    * - ``acq_corr``
      - 20,963
      - 3
-     - 3.8
-     - 2.7
      - 20.8
      - 27.3
+   * - ``jump``
+     - 25,861
+     - 4
+     - 27.2
+     - 35.4
+   * - ``interp_farrow``
+     - 25,942
+     - 4
+     - 30.7
+     - 41.1
+   * - ``agc``
+     - 27,451
+     - 2
+     - 72.8
+     - 91.7
+   * - ``ctrl_rec``
+     - 29,242
+     - 4
+     - 44.7
+     - 56.5
+   * - ``freq_segment``
+     - 32,312
+     - 5 in detailed route, 4 before
+     - 31.8
+     - 44.6
+   * - ``freq_finalise``
+     - 41,026
+     - 6
+     - 63.5
+     - 82.8
+   * - ``freq_input``
+     - 41,629
+     - 7
+     - 184
+     - 217
 
-Detailed route holds 0.2 GB to 0.6 GB of memory per 1,000 cells of the
-unit, for example 14.7 GB in ``freq_finalise`` (41,026 cells after
-synthesis) and 6.2 GB in ``ctrl_regs`` (10,929 cells). The first detailed
-route of ``freq_segment`` was stopped by the kernel for
-want of memory at about 13 GB, while the detailed route of ``ctrl_rec`` held
-11 GB beside it, and ``freq_segment`` was routed again from its global
-route beside smaller units. Two layouts at a time must stay below about
-21 GB together on the 24 GB machine, so beside ``freq_input`` or
-``freq_finalise``, of about 42,000 cells each, only a unit of about
-11,000 cells can run.
+The detailed route of ``freq_input`` took 79 min to reach no violation and
+left hold at −23.14 ps, and its two repair passes took most of the rest.
 
-``interp_dll`` and ``freq_fll`` were laid out again with the saturation
-flags, with 2 threads each, beside ``freq_input`` and the synthesis and
-test runs, so their times are longer than those above: 38.9 and 45.1 min,
-of which detailed route with its repair took 31.9 and 36.8 min.
-``freq_input`` ran with 7 threads, from an earlier commit whose sources of
-``glj_freq_input`` and whose constraints are those of the current one. Its
-detailed route held up to 15.1 GB, took 79 min to reach no violation and
-left hold at −23.14 ps. Two repair passes, of 297 and 57 hold buffers, left
-−1.40 ps and then +0.65 ps. The whole layout took 217 min, of which detailed
-route with its repair took 184 min. The layouts of ``agc`` and
-``ctrl_regs`` with the J-saturated flag were stopped in detailed route by a
-memory guard when the free memory beside ``freq_input`` fell below 2.5 GB
-and 1.2 GB. ``freq_finalise`` ran with 6 threads beside ``ctrl_regs``
-with 2 threads. It took 82.8 min, of which detailed route with its repair
-took 63.5 min, and ``ctrl_regs`` took 65.4 min, of which detailed route
-took 53.3 min. ``interp_farrow`` then ran with 4 threads beside ``agc``
-with 2 threads and the tests, in 41.1 min, of which detailed route took
-30.7 min, and it held up to 8.0 GB in detailed route and needed no repair.
-``agc`` took 91.7 min, of which detailed route took 72.8 min, and held up
-to 8.8 GB in detailed route.
+Detailed route holds 0.3 GB to 0.6 GB of memory per 1,000 cells of the
+unit: 15.1 GB in ``freq_input``, 14.7 GB in ``freq_finalise``,
+8.8 GB in ``agc``, 8.0 GB in ``interp_farrow`` and 6.2 GB in
+``ctrl_regs``. ``freq_segment`` needs more than 13 GB and ``ctrl_rec``
+11 GB, so the two cannot run together. Two layouts at a time must stay
+below about 21 GB together on the 24 GB machine, so beside ``freq_input``
+or ``freq_finalise`` only a unit of about 11,000 cells can run.
 
 6.4 Results
 -----------
@@ -1024,13 +815,13 @@ kept in the layout tables of the README. The figures are taken with
 parasitics extracted from the routing and power at the WC corner with the
 default switching activity of the tool. Nineteen units are laid out with
 the constraints of section 5 and the RTL as it stands, and they pass every
-check of ``make pnr-report`` (table at the end of this section). ``nco``
+check of ``make pnr-report`` (table below). ``nco``
 was laid out with the minimum port delays of 130 ps. Its report lacks
 setup at BC and hold at WC, so ``make pnr-report`` fails on it until it is
 laid out again.
 
-The units with a negative figure in the fourth column of the table at the
-end of this section meet hold after the repair passes of its last column,
+The units with a negative figure in the fourth column of the table below
+meet hold after the repair passes of the last column,
 with the hold slack of the README. The worst misses of ``head``,
 ``track``, ``interp_dll``, ``acq_energy`` and ``freq_input`` are at
 register-file inputs whose data comes from a flop without logic between or

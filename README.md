@@ -204,8 +204,8 @@ following table.
 | Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +446 ps worst setup slack at WC, +944 ps at BC | `make synth-acq0_fll0` |
 | Hold after floorplan, ACQ_EN=0 FLL_EN=0, ideal clock, before hold repair | Reported only, hold is signed off on the layout | −18 ps at WC and BC | `make synth-acq0_fll0` |
 | Cells, ACQ_EN=0 FLL_EN=0 | | 408,949 cells, 53,731 flops, 89 macros | `make synth-acq0_fll0` |
-| Top-level test `full_load` on the synthesized netlist in Verilator, ACQ_EN=0 FLL_EN=0 | Passes against the model | Passes, 267,879 clocks, 64 track records, 64 event records and 443 gain words against the model (run 84 s after a build of about 16 min) | `make gls-acq0_fll0` |
-| Top-level test `full_load` on the synthesized netlist in Verilator, default build | Passes against the model | Passes, 317,561 clocks, one acquisition, 76 track records, 66 event records and 513 gain words against the model (run 164 s after blocks built in about 17 min) | `make gls-default` |
+| Top-level test `full_load` on the synthesized netlist in Verilator, ACQ_EN=0 FLL_EN=0 | Passes against the model | Passes, 267,879 clocks, 64 track records, 64 event records and 443 gain words against the model (blocks built in 884 s, testbench build 76 s, run 84 s) | `make gls-acq0_fll0` |
+| Top-level test `full_load` on the synthesized netlist in Verilator, default build | Passes against the model | Passes, 317,561 clocks, one acquisition, 76 track records, 66 event records and 513 gain words against the model (blocks built in 1,005 s, testbench build 108 s, run 164 s) | `make gls-default` |
 | Synthesized netlist from unknown state through reset in Icarus, default build | Every control output known | Passes (compile 57 s at 6.5 GB, run 97 s at 2.3 GB) | `make xstart-netlist-default` |
 | Synthesized netlist from unknown state through reset in Icarus, ACQ_EN=0 FLL_EN=0 | Every control output known | Passes (compile 44 s at 4.3 GB, run 70 s at 1.6 GB) | `make xstart-netlist-acq0_fll0` |
 
@@ -227,6 +227,10 @@ left out). Conditions and worst paths are in the build flow, section 5.3.
 | glj_jump | 27,888, 2,961, 0 | 1,918 / 1,976 | 27,899, 2,961, 0 | 1,981 / 1,981 |
 | glj_nco | 40,599, 3,608, 2 | 1,287 / 1,287 | 40,336, 3,598, 2 | 1,287 / 1,287 |
 | glj_track | 10,433, 2,170, 12 | 1,616 / 1,616 | 10,438, 2,170, 12 | 1,616 / 1,616 |
+
+The rows leave out the jump arbiter `glj_jump_arb` and the logic of
+`glj_top` itself, 329 cells and 2 flops in the default build and 9 cells and
+1 flop in the other.
 
 ### Layout
 
@@ -289,8 +293,8 @@ the suite and are listed in `dv/known_failures.txt`.
   probability of about 0.95 (`make uc3_long`, `make acq_mc`), so a run of 100
   misses its count about 37 % of the time (measured accuracy, section 6).
 - `make test-interp_bias_narrow` fails with an early-late bias of 0.004 chip
-  at half-spacing 4/64. The default 8/64 stays within 0.0013 chip (glj_interp
-  design, section 8).
+  at half-spacing 4/64. The default 8/64 stays within 0.0013 chip
+  (`make test-interp_bias`, glj_interp design, section 8).
 - The framing, order, grant order and channel order of the record path are
   proven with source queues of one record (`make formal`), because with the
   order queue in the path the solver does not decide queues of two (formal
