@@ -328,7 +328,7 @@ class glj_top_freq_tests extends glj_top_load_tests;
     check_dropped();
     check_state(focus, ST_LOST, "fin_burst_lost");
 
-    // Started, track, intervals 0 to 4 ending on segments 2 to 5, then the loss
+    // Started, track, intervals 0 to 3 ending on segments 2 to 5, then the loss
     check_track_log(focus, 1, LOST_SEGMENT - 2, "fin_burst_lost");
     position = find_logged(focus, 0, KIND_EVENT, EV_LOCK_LOST);
     if (position < 0) begin
