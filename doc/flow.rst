@@ -55,7 +55,10 @@ The targets and their pass criteria are listed in the following table.
        missing file, section or key, a line it cannot parse, a report cut
        short, estimated parasitics, a DRC count that the report and the log
        give differently, negative setup or hold slack at WC or at BC, slack
-       printed as −0.000, DRC violations, unrouted nets)
+       printed as −0.000, DRC violations, unrouted nets). The clock period
+       that the flow gives ABC from ``syn/constraints.sdc`` is 2,604 ps, and
+       ``scripts/clock_period_check.sh`` fails on a period kept in another
+       variable and on none
    * - ``make formal``
      - SymbiYosys (smtbmc, abc pdr)
      - Every proof of the formal verification document is decided and

@@ -13,6 +13,19 @@ import tempfile
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 CASES = os.path.join(ROOT, "dv", "tests", "cases", "pnr_report")
 SCRIPT = os.path.join(ROOT, "scripts", "pnr_report.py")
+PERIOD_CHECK = os.path.join(ROOT, "scripts", "clock_period_check.sh")
+CONSTRAINTS = os.path.join(ROOT, "syn", "constraints.sdc")
+
+# ABC's delay target as the flow takes it from the constraints
+# (ABC_CLOCK_PERIOD_IN_PS in the flow's variables.mk)
+FLOW_PERIOD_RULE = r"s/^set\s+clk_period\s+(\S+).*|.*-period\s+(\S+).*/\1\2/p"
+PERIOD_CASES = {
+    "clock period of syn/constraints.sdc": (None, "2604"),
+    "clock period in another variable": ("set clock_period 2604\n"
+                                         "create_clock -name core_clock -period $clock_period [get_ports i_clk]\n",
+                                         None),
+    "no clock period": ("set_input_delay 100 [all_inputs]\n", None),
+}
 EXPECTED_ROW = ["unit", "1430", "3252", "44.0", "1", "928", "0", "1403", "61.30", "27.22", "0", "0", "3.43"]
 TWO_VIOLATIONS = """violation type: Short
 	srcs: net_a net_b
@@ -111,6 +124,40 @@ def run(unit_root):
                           capture_output=True, text=True, check=False)
 
 
+def flow_period(sdc):
+    """The period text that the flow writes for ABC, or '' for none."""
+    found = subprocess.run(["sed", "-nE", FLOW_PERIOD_RULE, sdc],
+                           capture_output=True, text=True, check=True).stdout
+    lines = found.splitlines()
+    return lines[0].split()[0] if lines and lines[0].split() else ""
+
+
+def check_periods(scratch):
+    """ABC's target from the constraints, and the check that guards it."""
+    failures = 0
+    for index, (name, (text, expected)) in enumerate(PERIOD_CASES.items()):
+        sdc = CONSTRAINTS
+        if text is not None:
+            sdc = os.path.join(scratch, f"period{index}.sdc")
+            with open(sdc, "w", encoding="utf-8") as handle:
+                handle.write(text)
+        period = flow_period(sdc)
+        period_file = os.path.join(scratch, f"clock_period{index}.txt")
+        with open(period_file, "w", encoding="utf-8") as handle:
+            handle.write(period + "\n")
+        result = subprocess.run(["bash", PERIOD_CHECK, period_file],
+                                capture_output=True, text=True, check=False)
+        if expected is not None and (period != expected or result.returncode != 0):
+            print(f"FAIL {name}: flow reads '{period}', check rc {result.returncode}")
+            failures += 1
+        elif expected is None and result.returncode == 0:
+            print(f"FAIL {name}: flow reads '{period}' and the check passed")
+            failures += 1
+        else:
+            print(f"ok    {name}: flow reads '{period}', check rc {result.returncode}")
+    return failures
+
+
 def main():
     failures = 0
     with tempfile.TemporaryDirectory() as scratch:
@@ -140,7 +187,10 @@ def main():
                 message = next(line for line in result.stderr.splitlines() if expected in line)
                 print(f"ok    {name}: {message}")
 
-    print(f"pnr_report_check: {1 + len(FAILING) - failures} of {1 + len(FAILING)} cases pass")
+        failures += check_periods(scratch)
+
+    cases = 1 + len(FAILING) + len(PERIOD_CASES)
+    print(f"pnr_report_check: {cases - failures} of {cases} cases pass")
     return 1 if failures else 0
 
 

@@ -127,7 +127,7 @@ listed in the following tables.
 | `make elab` | Yosys checks for latches, loops, undriven and multiply driven nets, both builds with and without macros |
 | `make chan-state` | Flip-flop state per channel in both builds, against the reset state table of the interface specification, section 1 |
 | `make chan-state-check` | The channel state check against the design and each kind of broken case |
-| `make pnr-report-check` | The layout report reader against a good report and each kind of broken one |
+| `make pnr-report-check` | The layout report reader against a good report and each kind of broken one, and the clock period that the flow gives ABC |
 | `make formal` | SymbiYosys proofs of the FIFO, the head, the jump arbiter and the record path, channel order at the record port included (formal verification document) |
 | `make xstart` | glj_top from unknown state through reset, the Yosys netlist in Icarus |
 | `make mutants` | Planted one-line faults of dv/mutants/mutants.tsv, each run against its test or proved equivalent by eqy |
