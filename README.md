@@ -308,6 +308,9 @@ the suite and are listed in `dv/known_failures.txt`.
 - The glj_top netlist is not timed after a clock tree. Each unit is timed
   alone against port budgets, so the clock skew between units is not
   modelled (build flow, section 6.1).
+- The synthesis report, which fails on negative setup slack and reports
+  hold without failing, runs inside OpenROAD and has no case of its own in
+  `make ci`. It acts only in `make synth-<build>` (build flow, section 5).
 - The 2,604 ps target reaches ABC, but the flow's ABC script has no place
   for it, so the mapping is the same with and without it (build flow,
   section 5).
