@@ -584,10 +584,7 @@ Hold at the ports is checked with inputs that change 32 ps after the clock
 and outputs that must hold for 50 ps after it, the figures of a port wired
 straight between registers (section 5). The skew between the clock trees
 of two units is not modelled, because ``glj_top`` is not timed after a
-clock tree. The layouts made before these minimum delays took 130 ps (5 %
-of the period) on both sides of every port, which credited each input with
-about 95 ps that its neighbour does not give. Section 6.4 says which
-layouts ran with which delays.
+clock tree.
 
 6.2 Hold after detailed route
 -----------------------------
@@ -716,9 +713,10 @@ instead of 144 s on ``acq_energy``, but the wire length rises by 16 %,
 which detailed route would have to pay for, so neither is set.
 
 The run times of the other units are given in the following table, as the
-sums of the flow's elapsed times per step. They ran two at a time with the
-threads of the table, beside simulation and synthesis jobs. The run times
-of the layouts of ``track`` and ``acq_energy`` were not kept.
+sums of the flow's elapsed times per step. They ran with the threads of the
+table, most of them two at a time, beside simulation and synthesis jobs.
+The run times of the layouts of ``track`` and ``acq_energy`` were not
+kept.
 
 .. list-table:: Run times of the layouts, min
    :header-rows: 1
@@ -793,6 +791,11 @@ of the layouts of ``track`` and ``acq_energy`` were not kept.
      - 6
      - 63.5
      - 82.8
+   * - ``nco``
+     - 40,493
+     - 7
+     - 54.7
+     - 70.9
    * - ``freq_input``
      - 41,629
      - 7
@@ -803,25 +806,22 @@ The detailed route of ``freq_input`` took 79 min to reach no violation and
 left hold at −23.14 ps, and its two repair passes took most of the rest.
 
 Detailed route holds 0.3 GB to 0.6 GB of memory per 1,000 cells of the
-unit: 15.1 GB in ``freq_input``, 14.7 GB in ``freq_finalise``,
-8.8 GB in ``agc``, 8.0 GB in ``interp_farrow`` and 6.2 GB in
+unit: 15.1 GB in ``freq_input``, 14.7 GB in ``freq_finalise``, 14.2 GB
+in ``nco``, 8.8 GB in ``agc``, 8.0 GB in ``interp_farrow`` and 6.2 GB in
 ``ctrl_regs``. ``freq_segment`` needs more than 13 GB and ``ctrl_rec``
 11 GB, so the two cannot run together. Two layouts at a time must stay
-below about 21 GB together on the 24 GB machine, so beside ``freq_input``
-or ``freq_finalise`` only a unit of about 11,000 cells can run.
+below about 21 GB together on the 24 GB machine, so beside ``freq_input``,
+``freq_finalise`` or ``nco`` only a unit of about 11,000 cells can run.
 
 6.4 Results
 -----------
 
 The figures of every unit laid out are printed by ``make pnr-report`` and
-kept in the layout tables of the README. The figures are taken with
+kept in the layout table of the README. The figures are taken with
 parasitics extracted from the routing and power at the WC corner with the
-default switching activity of the tool. Nineteen units are laid out with
+default switching activity of the tool. All twenty units are laid out with
 the constraints of section 5 and the RTL as it stands, and they pass every
-check of ``make pnr-report`` (table below). ``nco``
-was laid out with the minimum port delays of 130 ps. Its report lacks
-setup at BC and hold at WC, so ``make pnr-report`` fails on it until it is
-laid out again.
+check of ``make pnr-report`` (table below).
 
 The units with a negative figure in the fourth column of the table below
 meet hold after the repair passes of the last column,
@@ -943,6 +943,11 @@ the layout table of the README.
      - 0, 0, 0
      - +9.08
      - 0
+   * - ``nco``
+     - 40,493 / 40,122
+     - 158, 82, 8
+     - −4.25
+     - 1
 
 The worst hold path of ``head`` at BC runs from the input ``i_arm`` to the
 write data of its arm table (``fakeregfile_32x46``), which the load

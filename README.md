@@ -17,9 +17,8 @@ SystemVerilog for the ASAP7 flow. After synthesis and floorplan
 (`make synth`) both shipped builds meet the 384 MHz clock at the slow corner.
 These figures carry no wire delay, because the ASAP7 libraries have no
 wire-load models and the timing after floorplan uses pin capacitance alone,
-and they leave out every path from `i_rst_n`. No release version is named
-yet, because nco has not been laid out with the current port delays (Known
-issues).
+and they leave out every path from `i_rst_n`. Every layout unit is laid out
+with the current RTL and port delays and passes `make pnr-report`.
 
 ## Block diagram
 
@@ -240,9 +239,9 @@ hold slack at either corner, on a DRC violation and on an unrouted net.
 glj_acq, glj_interp, glj_freq and glj_ctrl exceed 60,000 cells and are laid
 out as submodules, the correlator bank as a slice of 32 of 256 cells. The
 logic of glj_acq, glj_interp and glj_ctrl outside their submodules is not
-laid out alone (build flow, section 6). The units below are laid out with
-the port delays of the build flow, section 6.1, and pass every check of the
-gate. All of them are laid out with the current RTL.
+laid out alone (build flow, section 6). The twenty units below are laid out
+with the current RTL and the port delays of the build flow, section 6.1,
+and pass every check of `make pnr-report`.
 
 | Layout unit | Area µm² | Core µm² | Utilisation | Macros | Setup slack at WC / BC, ps | Hold slack at WC / BC, ps | DRC | Unrouted nets | Power, mW | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -265,14 +264,7 @@ gate. All of them are laid out with the current RTL.
 | interp_farrow (glj_interp_farrow, early point) | 3,363 | 8,358 | 40.2 % | 0 | +1,066 / +1,564 | +19.16 / +9.08 | 0 | 0 | 57.30 | `make pnr-interp_farrow` |
 | freq_finalise (glj_finalise) | 7,188 | 17,460 | 41.2 % | 12 | +1,027 / +1,425 | +23.86 / +2.33 | 0 | 0 | 37.70 | `make pnr-freq_finalise` |
 | freq_input (glj_freq_input) | 6,762 | 16,601 | 40.7 % | 8 | +845 / +1,321 | +23.85 / +0.65 | 0 | 0 | 36.30 | `make pnr-freq_input` |
-
-The unit below was laid out with the earlier minimum port delays of 130 ps.
-Its figures are not sign-off figures, its report lacks setup at BC and hold
-at WC, and `make pnr-report` fails on it until it is laid out again.
-
-| Layout unit | Area µm² | Core µm² | Utilisation | Macros | Worst / total setup slack at WC, ps | Worst hold slack at BC, ps | DRC | Power, mW | Port delays from | Hold repair after route | Make target |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| nco (glj_nco) | 5,760 | 14,197 | 40.6 % | 2 | +1,161 / 0 | +1.6 | 0 | 9.83 | register clock | yes, one pass | `make pnr-nco` |
+| nco (glj_nco) | 5,770 | 14,197 | 40.6 % | 2 | +1,161 / +1,581 | +2.35 / +2.83 | 0 | 0 | 9.83 | `make pnr-nco` |
 
 ## Known issues
 
@@ -314,10 +306,9 @@ the suite and are listed in `dv/known_failures.txt`.
 - The 2,604 ps target reaches ABC, but the flow's ABC script has no place
   for it, so the mapping is the same with and without it (build flow,
   section 5).
-- nco is not laid out with the current port delays, so `make pnr` fails on
-  this unit. A detailed route holds 0.2 GB to 0.6 GB per 1,000 cells, so
-  the largest units run beside one small unit at most on the 24 GB machine
-  (build flow, sections 6.3 and 6.4).
+- Detailed route holds 0.3 GB to 0.6 GB per 1,000 cells (`make pnr`), so
+  a layout of one of the largest units can run beside one small unit at most
+  on the 24 GB machine (build flow, section 6.3).
 - In the build without FLL the model does not compare the saturation bit of
   a record whose F_N lies near or beyond its limit (verification, section
   2.2).
