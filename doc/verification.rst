@@ -444,7 +444,7 @@ an error. Start-refused events and acquisition records are not timed.
 
 Each test prints, per kind, the worst latency, the records timed and those
 skipped. ``top_full_load`` and ``top_full_load_open`` drive TREADY at random,
-so they time only a few started events. The worst figures over the 51
+so they time only a few started events. The worst figures over the 55
 top-level tests are listed below. The track record figure is the burst of 32
 intervals ending together.
 
@@ -455,7 +455,7 @@ intervals ending together.
      - Worst (clocks)
      - Target
    * - Track record
-     - 368
+     - 363
      - ``make test-top_fin_burst``
    * - Track event
      - 129
