@@ -53,8 +53,9 @@ unknown value reaches a record, a gain word or PRDATA.
      - 0, off, 0, not armed
    * - ``glj_ctrl``
      - Channel state, generation, lock count, AGC enable, pending stop,
-       handoff and re-acquisition flags, start and acquisition queue marks,
-       acquisition search flag, configuration and gain written flags
+       handoff, re-acquisition and run-clamp flags, start and acquisition
+       queue marks, acquisition search flag, configuration and gain written
+       flags
      - Idle, 0, 0, disabled, clear
    * - ``glj_agc``
      - Run flag, realignment pending flag, run epoch, pending gain word
@@ -618,7 +619,7 @@ zero at start. From segment j
 
 and r takes effect from the first chip of segment j + 2. The rate is held at
 zero in acquire and is saturated to ±2^-3 sample per chip, and I is clamped
-to the same range. A clamp of either is reported in the record (section 10). In fixed point, with D in units of 2^-15, I is kept
+to the same range. A clamp of either is reported in the records (section 10). In fixed point, with D in units of 2^-15, I is kept
 exactly in units of 2^-44 sample per chip (its increment is DLL_KI · D), and
 r in units of 2^-24 is floor(I · 2^24) + floor(DLL_KP · D / 2^12). Flooring
 each increment of I instead would bias it towards negative rates. A new run
@@ -656,7 +657,7 @@ update with FLL_KP_TRACK and FLL_KI_TRACK takes effect from interval k + 2.
 In fixed point the updates are R = sat(R + floor(KI · err / 2^24)) and
 C = sat(C + floor(KP · err / 2^16) + R), where sat limits to a signed 32-bit
 value, and the track error is F_N (section 7.5) limited to ±(2^23 - 1).
-A saturation of R or C and the limit of F_N are reported in the record
+A saturation of R or C and the limit of F_N are reported in the records
 (section 10). F_N is limited, and the limit reported, in either build.
 With FLL_EN = 0 the correction stays zero. At sample level, the sample that
 evaluates the last chip of unit k + 1 still advances the NCO with the old
@@ -1249,6 +1250,9 @@ its search can wait behind the searches of other channels (section 11.1).
      - Sample index of the event: the start index, the sample n_c
        (section 6.2) that evaluates the last chip of the deciding segment, or
        CH_SAMPLE_INDEX on the clock of a STOP
+   * - [96]
+     - Run clamp: a loop term of the run was clamped (lock-lost and stopped
+       events only)
    * - [63:48]
      - Segment number of the deciding segment
 
@@ -1270,11 +1274,21 @@ and the FLL drift R and correction C (section 7.4). An update that clamps one
 of them marks the segment from whose first chip it takes effect: segment j + 2
 for an update from segment j, the first segment of interval k + 2 for a track
 FLL update from interval k. A term that lands exactly on its limit is not
-clamped. The pull-in FLL update from the segment that takes the channel to
-track is never applied and marks nothing. A mark made in pull-in is kept on
-every later segment of pull-in and on the first segment of track, so the run's
-first track record carries it. A run that ends before track has no track
-record, and a clamp made in its pull-in is not reported.
+clamped. No FLL update is made from segment k + 1 (section 5.5). A mark made
+in pull-in is kept on every later segment of pull-in and on the first segment
+of track, so the run's first track record carries it.
+
+The run-clamp bit of a lock-lost or stopped event reports every clamp of the
+run that ended, also one that no track record carries: it is set when an
+update of the run that clamped I, r, R or C was applied before the event was
+decided, whether or not a track record carried its mark. An update is
+applied on the last chip before the segment it marks, so the update from
+segment j - 1 is applied before the report of segment j reaches the lock
+decision, and a lock-lost event covers every update made before its deciding
+segment. A stopped event covers the updates applied before the clock of the
+STOP. An update that a sample still in the block applies after the event
+belongs to results dropped by their generation (section 5.4). The bit is
+zero in the other events.
 
 The code phase has a resolution of 2^-16 chip, and rho is computed to within
 2^-10 chip of its formula. The record's phi_rec lies within 2^-10 + 2^-16

@@ -45,6 +45,7 @@ module glj_ctrl
     output glj_table_wr_t                           o_mode_wr,
     output glj_track_note_t                         o_track_note,
     input  glj_lock_t                               i_lock,
+    input  glj_loop_clamp_t                         i_loop_clamp,
     input  logic                                    i_interval_valid,
     input  glj_interval_result_t                    i_interval,
     input  logic                 [     INDEX_W-1:0] i_index           [NUM_CHANNELS],
@@ -188,6 +189,26 @@ module glj_ctrl
 
   assign interval_live = i_interval_valid && (i_interval.gen == gen_r[i_interval.ch]) &&
       (state_r[i_interval.ch] == STATE_TRACK) && !(stop_due && (ch_r == i_interval.ch));
+
+  // Run clamp: an applied loop update of the channel's current run clamped a
+  // loop term (interface section 10). A report of an ended run carries an
+  // older generation and is dropped, and every change of the generation
+  // clears the flag. The lock-lost and stopped events take the flag with a
+  // report on the same clock.
+  logic                    clamp_live;
+  logic [NUM_CHANNELS-1:0] run_clamp_r;
+  logic [NUM_CHANNELS-1:0] run_clamp_now;
+  logic [NUM_CHANNELS-1:0] run_clamp_nxt;
+
+  assign clamp_live = i_loop_clamp.valid && (i_loop_clamp.gen == gen_r[i_loop_clamp.ch]) &&
+      ((state_r[i_loop_clamp.ch] == STATE_PULLIN) || (state_r[i_loop_clamp.ch] == STATE_TRACK));
+
+  always_comb begin
+    run_clamp_now = run_clamp_r;
+    if (clamp_live) begin
+      run_clamp_now[i_loop_clamp.ch] = 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Acquisition
@@ -449,6 +470,12 @@ module glj_ctrl
     end
   end
 
+  always_comb begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      run_clamp_nxt[ch] = run_clamp_now[ch] && (gen_nxt[ch] == gen_r[ch]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -459,6 +486,7 @@ module glj_ctrl
       stop_pending_r <= '0;
       handoff_r      <= '0;
       reacquire_r    <= '0;
+      run_clamp_r    <= '0;
     end else begin
       state_r        <= state_nxt;
       gen_r          <= gen_nxt;
@@ -466,6 +494,7 @@ module glj_ctrl
       stop_pending_r <= stop_pending_nxt;
       handoff_r      <= handoff_nxt;
       reacquire_r    <= reacquire_nxt;
+      run_clamp_r    <= run_clamp_nxt;
     end
   end
 
@@ -570,6 +599,7 @@ module glj_ctrl
       EVT_START_REFUSED : EVT_STARTED;
   assign event_data[SOURCE_START].index = i_start_event.index;
   assign event_data[SOURCE_START].seg_unit = '0;
+  assign event_data[SOURCE_START].run_clamp = 1'b0;
 
   assign event_valid[SOURCE_LOCK] = lock_track || lock_lost;
   assign event_data[SOURCE_LOCK].ch = i_lock.ch;
@@ -577,6 +607,7 @@ module glj_ctrl
   assign event_data[SOURCE_LOCK].code = lock_track ? EVT_TRACK : EVT_LOCK_LOST;
   assign event_data[SOURCE_LOCK].index = i_lock.last_index;
   assign event_data[SOURCE_LOCK].seg_unit = i_lock.seg_unit;
+  assign event_data[SOURCE_LOCK].run_clamp = lock_lost && run_clamp_now[i_lock.ch];
 
   assign event_valid[SOURCE_COMMAND] = stop_accept;
   assign event_data[SOURCE_COMMAND].ch = ch_r;
@@ -584,6 +615,7 @@ module glj_ctrl
   assign event_data[SOURCE_COMMAND].code = EVT_STOPPED;
   assign event_data[SOURCE_COMMAND].index = i_index[ch_r];
   assign event_data[SOURCE_COMMAND].seg_unit = '0;
+  assign event_data[SOURCE_COMMAND].run_clamp = run_clamp_now[ch_r];
 
   glj_ctrl_rec #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -698,6 +730,15 @@ module glj_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_valid_r |-> !(cfg_wr.valid && (cfg_wr.ch == check_ch_r)));
 
+  a_clamp_channel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_loop_clamp.valid |-> (32'(i_loop_clamp.ch) < NUM_CHANNELS))
+  else $error("loop clamp report for channel %0d", i_loop_clamp.ch);
+
+  a_run_clamp_only_at_run_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (event_valid[SOURCE_LOCK] && event_data[SOURCE_LOCK].run_clamp) |-> lock_lost);
+
   // Covers
   logic generation_wrap;
 
@@ -715,6 +756,14 @@ module glj_ctrl
 
   c_generation_wrap :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) generation_wrap);
+
+  c_lock_lost_with_run_clamp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_valid[SOURCE_LOCK] && event_data[SOURCE_LOCK].run_clamp);
+
+  c_stopped_with_run_clamp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_valid[SOURCE_COMMAND] && event_data[SOURCE_COMMAND].run_clamp);
 `endif
 
 endmodule

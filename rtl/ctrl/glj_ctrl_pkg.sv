@@ -421,6 +421,7 @@ package glj_ctrl_pkg;
     glj_event_e         code;
     logic [INDEX_W-1:0] index;
     logic [UNIT_W-1:0]  seg_unit;
+    logic               run_clamp;
   } glj_ctrl_event_t;
 
   localparam int EVENT_SOURCES = 3;
@@ -487,6 +488,7 @@ package glj_ctrl_pkg;
     word.event_code = event_in.code;
     word.index      = event_in.index;
     word.seg_unit   = event_in.seg_unit;
+    word.run_clamp  = event_in.run_clamp;
     return word;
   endfunction
 

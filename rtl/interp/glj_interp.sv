@@ -19,6 +19,7 @@ module glj_interp
     input  glj_table_wr_t   i_fll_wr,
     input  glj_table_wr_t   i_mode_wr,
     output glj_interp_out_t o_interp,
+    output glj_loop_clamp_t o_loop_clamp,
     output logic            o_table_error
 );
 
@@ -313,9 +314,12 @@ module glj_interp
 
   // Loop clamp mark of the next segment. A pull-in mark is held through
   // pull-in and the first track segment, because pull-in segments make no
-  // record.
-  assign loop_sat_nxt = (dll_hit && dll_lookup.sat) || (fll_hit && fll_lookup.sat) ||
-      (ctx_in.loop_sat && !track);
+  // record. An applied update that clamped is also reported to glj_ctrl for
+  // the run-clamp bit of the run's last event.
+  logic clamp_applied;
+
+  assign clamp_applied = (dll_hit && dll_lookup.sat) || (fll_hit && fll_lookup.sat);
+  assign loop_sat_nxt = clamp_applied || (ctx_in.loop_sat && !track);
 
   // Start offset less the start sample itself
   logic signed [TIME_W-1:0] start_delta;
@@ -452,6 +456,20 @@ module glj_interp
       meta_valid_r <= head_r.valid;
     end
   end
+
+  glj_loop_clamp_t loop_clamp_r;
+
+  always_ff @(posedge i_clk) begin
+    loop_clamp_r.ch  <= head_r.sb.ch;
+    loop_clamp_r.gen <= head_r.sb.gen;
+    if (!i_rst_n) begin
+      loop_clamp_r.valid <= 1'b0;
+    end else begin
+      loop_clamp_r.valid <= clamp_applied;
+    end
+  end
+
+  assign o_loop_clamp = loop_clamp_r;
 
   // ==========================================================================
   // Evaluation points

@@ -229,6 +229,14 @@ package glj_pkg;
     glj_table_entry_t entry;
   } glj_table_wr_t;
 
+  // An applied loop update that clamped a loop term (glj_interp to glj_ctrl,
+  // interface section 10)
+  typedef struct packed {
+    logic valid;
+    logic [CH_W-1:0] ch;
+    logic [GEN_W-1:0] gen;
+  } glj_loop_clamp_t;
+
   // DLL discriminator from glj_freq to the DLL filter
   typedef struct packed {
     logic valid;
@@ -437,7 +445,8 @@ package glj_pkg;
     logic [GEN_W-1:0] gen;
     logic [2:0] reserved0;
     glj_event_e event_code;
-    logic [11:0] reserved1;
+    logic [10:0] reserved1;
+    logic run_clamp;
     logic [INDEX_W-1:0] index;
     logic [UNIT_W-1:0] seg_unit;
     logic [47:0] reserved2;

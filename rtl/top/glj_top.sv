@@ -59,6 +59,7 @@ module glj_top
   logic                                    seg_valid;
   glj_seg_result_t                         seg;
   logic                                    table_error;
+  glj_loop_clamp_t                         loop_clamp;
 
   glj_disc_t                               disc;
   glj_table_wr_t                           fll_wr;
@@ -132,6 +133,7 @@ module glj_top
       .i_fll_wr     (fll_wr),
       .i_mode_wr    (mode_wr),
       .o_interp     (interp),
+      .o_loop_clamp (loop_clamp),
       .o_table_error(table_error)
   );
 
@@ -307,6 +309,7 @@ module glj_top
       .o_mode_wr         (mode_wr),
       .o_track_note      (track_note),
       .i_lock            (lock),
+      .i_loop_clamp      (loop_clamp),
       .i_interval_valid  (interval_valid),
       .i_interval        (interval),
       .i_index           (index),

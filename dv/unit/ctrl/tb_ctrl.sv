@@ -110,6 +110,7 @@ module tb_ctrl #(
       .o_mode_wr         (mode_wr),
       .o_track_note      (track_note),
       .i_lock            (lock),
+      .i_loop_clamp      ('0),
       .i_interval_valid  (interval_valid),
       .i_interval        (interval),
       .i_index           (index),

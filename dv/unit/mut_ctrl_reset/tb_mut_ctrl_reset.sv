@@ -97,6 +97,7 @@ module tb_mut_ctrl_reset
       .o_mode_wr         (mode_wr),
       .o_track_note      (track_note),
       .i_lock            ('0),
+      .i_loop_clamp      ('0),
       .i_interval_valid  (1'b0),
       .i_interval        ('0),
       .i_index           (index),

@@ -39,6 +39,7 @@ module tb_mut_interp_sat
 
   glj_interp_out_t interp;
   logic            table_error;
+  glj_loop_clamp_t loop_clamp;
 
   glj_interp #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -52,6 +53,7 @@ module tb_mut_interp_sat
       .i_fll_wr     ('0),
       .i_mode_wr    ('0),
       .o_interp     (interp),
+      .o_loop_clamp (loop_clamp),
       .o_table_error(table_error)
   );
 
