@@ -565,6 +565,18 @@ deciding segment for track and lock-lost events, and the channel's next
 sample index (CH_SAMPLE_INDEX) on the clock of the STOP for stopped events.
 Track and lock-lost events also carry the deciding segment number.
 
+Lock-lost and stopped events carry the run-clamp bit. ``glj_interp`` reports
+every applied loop update with a clamped term on ``i_loop_clamp``, with the
+channel and generation of its sample. A report of the channel's current
+generation while the channel is in pull-in or track sets its flag in
+``run_clamp_r``, and every change of the generation clears the flag. The
+lock-lost and stopped events take the flag together with a report of the
+same clock. The update from segment j - 1 is applied on the last chip of
+segment j, and its report leaves ``glj_interp`` two clocks after that chip's
+sample reaches it, while the lock report of segment j still has the rest of
+the segment path to pass. A lock-lost event therefore holds every update
+applied before its deciding segment.
+
 With TREADY high the record path never idles while a record waits. A record
 that a queue takes on clock A is granted on clock A + 1, its first word enters
 the record FIFO on clock A + 2 and TVALID shows it from clock A + 3 when

@@ -91,6 +91,11 @@ The ports of glj_interp are listed below. Types are those of glj_pkg.
      - out
      - glj_interp_out_t
      - Sample, sideband, FLL correction and chip
+   * - ``o_loop_clamp``
+     - out
+     - glj_loop_clamp_t
+     - Channel and generation of a sample whose update applied a DLL or FLL
+       entry with a clamped loop term, on clock 2
    * - ``o_table_error``
      - out
      - logic
@@ -497,6 +502,11 @@ pull-in segment is held on every later pull-in segment and on the first
 track segment, so it reaches the run's first track record. A start clears
 it, and a table error leaves it unset for that entry. The mode entry's
 ``sat`` is not used.
+
+Each applied entry with ``sat`` is also reported on ``o_loop_clamp`` with
+the sample's channel and generation, one clock after the update stage.
+``glj_ctrl`` keeps the report for the run-clamp bit of the run's lock-lost or
+stopped event, which covers clamps whose mark no track record carries.
 
 6.3 DLL filter
 --------------

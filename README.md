@@ -88,9 +88,10 @@ unit in the build flow, section 7.2.
   attack on saturation with a clip term, block realignment after a large
   correction, and gain words that carry their apply index.
 - Clamps of the DLL and FLL loop terms and of the interval's FLL error and
-  timing residual set the saturation bit of the track record, and a clamp of
-  the AGC integrator sets a per-channel flag in CH_AGC_GAIN and raises the
-  saturation interrupt.
+  timing residual set the saturation bit of the track record, a clamp of a
+  loop term also sets the run-clamp bit of the lock-lost or stopped event
+  that ends its run, and a clamp of the AGC integrator sets a per-channel
+  flag in CH_AGC_GAIN and raises the saturation interrupt.
 - APB4 registers with at most one wait state, a level interrupt and 128-bit
   measurement records (track, event and acquisition records).
 - Synchronous active-low reset, after which every channel is idle and every
@@ -312,9 +313,6 @@ the suite and are listed in `dv/known_failures.txt`.
 - In the build without FLL the model does not compare the saturation bit of
   a record whose F_N lies near or beyond its limit (verification, section
   2.2).
-- A clamp of a DLL or FLL loop term made in pull-in reaches only the run's
-  first track record, so a run that is lost before track reports it nowhere
-  (interface specification, section 10).
 - Mutant m01 of `make mutants` is waived, because slang refuses the
   zero-length arrays of the mutated half-band, so eqy cannot read it
   (verification, section 7).
