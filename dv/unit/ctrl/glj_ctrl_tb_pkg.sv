@@ -235,7 +235,7 @@ package glj_ctrl_tb_pkg;
   } record_t;
 
   function automatic record_t event_record(int ch, int gen, int code, int unsigned index,
-                                           int seg_unit);
+                                           int seg_unit, bit run_clamp = 1'b0);
     record_t record;
     record.ch               = ch;
     record.words            = 1;
@@ -246,6 +246,7 @@ package glj_ctrl_tb_pkg;
     record.word[0][123:119] = 5'(ch);
     record.word[0][118:115] = 4'(gen);
     record.word[0][111:108] = 4'(code);
+    record.word[0][96]      = run_clamp;
     record.word[0][95:64]   = index;
     record.word[0][63:48]   = 16'(seg_unit);
     return record;

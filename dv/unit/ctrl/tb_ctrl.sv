@@ -56,6 +56,7 @@ module tb_ctrl #(
   glj_table_wr_t                           mode_wr;
   glj_track_note_t                         track_note;
   glj_lock_t                               lock;
+  glj_loop_clamp_t                         loop_clamp;
   logic                                    interval_valid;
   glj_interval_result_t                    interval;
   logic                 [     INDEX_W-1:0] index            [NUM_CHANNELS];
@@ -110,7 +111,7 @@ module tb_ctrl #(
       .o_mode_wr         (mode_wr),
       .o_track_note      (track_note),
       .i_lock            (lock),
-      .i_loop_clamp      ('0),
+      .i_loop_clamp      (loop_clamp),
       .i_interval_valid  (interval_valid),
       .i_interval        (interval),
       .i_index           (index),
@@ -200,6 +201,10 @@ module tb_ctrl #(
 
   int unsigned model_state[NUM_CHANNELS];
   int unsigned model_gen  [NUM_CHANNELS];
+
+  // Run marked by a live loop clamp report: the flag and the run's generation
+  bit          model_clamp    [NUM_CHANNELS];
+  int unsigned model_clamp_gen[NUM_CHANNELS];
 
   // INTERVAL_N as written, and the value each channel's run took
   int unsigned reg_interval_n;
@@ -553,7 +558,8 @@ module tb_ctrl #(
     start_event.valid = 1'b0;
   endtask
 
-  task automatic send_lock(int ch, int lock_gen, int seg_unit, int count);
+  // With with_clamp, a loop clamp report of the same run goes on the same clock
+  task automatic send_lock(int ch, int lock_gen, int seg_unit, int count, bit with_clamp = 1'b0);
     @(negedge clk);
     lock.valid      = 1'b1;
     lock.ch         = CH_W'(ch);
@@ -563,8 +569,12 @@ module tb_ctrl #(
     lock.code_lock  = (count != 0);
     lock.freq_lock  = 1'b1;
     lock.lock_count = 8'(count);
+    if (with_clamp) begin
+      drive_clamp(ch, lock_gen);
+    end
     @(negedge clk);
-    lock.valid = 1'b0;
+    lock.valid       = 1'b0;
+    loop_clamp.valid = 1'b0;
   endtask
 
   function automatic interval_t random_interval(int ch, int result_gen, int number);
@@ -603,6 +613,105 @@ module tb_ctrl #(
       @(negedge clk);
       interval_valid = 1'b0;
     end
+  endtask
+
+  // ==========================================================================
+  // Loop clamp reports
+  // ==========================================================================
+
+  // Reports by outcome, and run-end events by their run-clamp bit
+  int clamp_reports[string];
+  int run_end_events[string];
+
+  function automatic string state_name(int unsigned state);
+    case (state)
+      ST_IDLE:     return "idle";
+      ST_STARTING: return "starting";
+      ST_ACQUIRE:  return "acquire";
+      ST_PULLIN:   return "pull-in";
+      ST_TRACK:    return "track";
+      default:     return "lost";
+    endcase
+  endfunction
+
+  // A report marks the run of its generation while the channel is in pull-in
+  // or track. Generations compare in their 4 bits, as the block sees them.
+  function automatic void note_clamp(int ch, int unsigned report_gen);
+    string outcome;
+    if (GEN_W'(report_gen) != GEN_W'(model_gen[ch])) begin
+      outcome = "stale";
+    end else if (model_state[ch] == ST_PULLIN || model_state[ch] == ST_TRACK) begin
+      outcome             = "live";
+      model_clamp[ch]     = 1'b1;
+      model_clamp_gen[ch] = model_gen[ch];
+    end else begin
+      outcome = state_name(model_state[ch]);
+    end
+    clamp_reports[outcome] = clamp_reports.exists(outcome) ? clamp_reports[outcome] + 1 : 1;
+  endfunction
+
+  function automatic bit run_clamp_of(int ch, int unsigned run_gen);
+    return model_clamp[ch] && (model_clamp_gen[ch] == run_gen);
+  endfunction
+
+  function automatic record_t run_end_record(int ch, int unsigned run_gen, int code,
+                                             int unsigned event_index, int seg_unit);
+    bit    clamp;
+    string what;
+    clamp = run_clamp_of(ch, run_gen);
+    if (code == EV_LOST) begin
+      what = clamp ? "lost set" : "lost clear";
+    end else begin
+      what = clamp ? "stopped set" : "stopped clear";
+    end
+    run_end_events[what] = run_end_events.exists(what) ? run_end_events[what] + 1 : 1;
+    return event_record(ch, run_gen, code, event_index, seg_unit, clamp);
+  endfunction
+
+  function automatic record_t lost_record(int ch, int unsigned lost_gen, int seg_unit);
+    return run_end_record(ch, lost_gen, EV_LOST, 0, seg_unit);
+  endfunction
+
+  function automatic void drive_clamp(int ch, int unsigned report_gen);
+    loop_clamp.valid = 1'b1;
+    loop_clamp.ch    = CH_W'(ch);
+    loop_clamp.gen   = GEN_W'(report_gen);
+    note_clamp(ch, report_gen);
+  endfunction
+
+  task automatic send_clamp(int ch, int unsigned report_gen);
+    @(negedge clk);
+    drive_clamp(ch, report_gen);
+    @(negedge clk);
+    loop_clamp.valid = 1'b0;
+  endtask
+
+  // Live reports when allowed, and now and then one of another generation
+  task automatic random_clamps(int ch, bit live);
+    if (live && $urandom_range(2) == 0) begin
+      send_clamp(ch, model_gen[ch]);
+    end
+    if ($urandom_range(3) == 0) begin
+      send_clamp(ch, model_gen[ch] + $urandom_range(15, 1));
+    end
+  endtask
+
+  // Report on clock access_clock of a STOP of the channel (0 setup, 1
+  // completion, 2 the clock after). The caller notes it in the model, because
+  // the stopped event is expected before the command is written.
+  task automatic clamp_at_stop(int ch, int unsigned report_gen, int access_clock);
+    repeat (access_clock + 1) @(negedge clk);
+    loop_clamp.valid = 1'b1;
+    loop_clamp.ch    = CH_W'(ch);
+    loop_clamp.gen   = GEN_W'(report_gen);
+    #0.5;
+    case (access_clock)
+      0: result.check(psel && !penable, "clamp report not on the setup clock of the STOP");
+      1: result.check(psel && penable && pready, "clamp report not on the STOP clock");
+      default: result.check(!psel, "clamp report not after the STOP");
+    endcase
+    @(negedge clk);
+    loop_clamp.valid = 1'b0;
   endtask
 
   // ==========================================================================
@@ -698,10 +807,10 @@ module tb_ctrl #(
     model_state[ch] = ST_PULLIN;
   endtask
 
-  task automatic enter_track(int ch, int seg_unit);
+  task automatic enter_track(int ch, int seg_unit, bit with_clamp = 1'b0);
     int modes_before;
     modes_before = mode_log.size();
-    send_lock(ch, model_gen[ch], seg_unit, 32);
+    send_lock(ch, model_gen[ch], seg_unit, 32, with_clamp);
     repeat (2) @(negedge clk);
     result.check(mode_log.size() == modes_before + 1 && note_log.size() == mode_log.size(),
                  $sformatf("channel %0d: no mode entry or track note", ch));
@@ -727,7 +836,7 @@ module tb_ctrl #(
   task automatic stop_channel(int ch);
     int stops_before;
     stops_before = stop_log.size();
-    expected.push_back(event_record(ch, model_gen[ch], EV_STOPPED, index[ch], 0));
+    expected.push_back(run_end_record(ch, model_gen[ch], EV_STOPPED, index[ch], 0));
     command(ch, CMD_STOP);
     model_gen[ch]++;
     model_state[ch] = ST_IDLE;
@@ -950,6 +1059,12 @@ module tb_ctrl #(
     int unsigned data;
     int segment;
     int lost_gen;
+    bit pullin_clamps;
+    bit track_clamps;
+
+    // Loop clamp reports in pull-in, in track, in both or in neither
+    pullin_clamps = 1'($urandom_range(1));
+    track_clamps  = 1'($urandom_range(1));
 
     program_channel(ch, cfg);
     start_channel(ch, cfg, armed);
@@ -960,6 +1075,7 @@ module tb_ctrl #(
     command(ch, CMD_STOP | CMD_START_AT, 1'b1);
     command(ch, CMD_STOP | 32'h0100_0000, 1'b1);
     write_reg(ch_addr(ch, CH_POLY_I), 0, 1'b1);
+    random_clamps(ch, 1'b1);
     begin_run(ch, cfg);
     check_status(ch, "started");
 
@@ -970,6 +1086,7 @@ module tb_ctrl #(
     )) begin
       int count;
       count = $urandom_range(31);
+      random_clamps(ch, pullin_clamps);
       send_lock(ch, model_gen[ch], segment, count);
       read_reg(ch_addr(ch, CH_STATUS), data);
       result.check(data[15:8] == 8'(count), $sformatf(
@@ -988,13 +1105,14 @@ module tb_ctrl #(
       send_interval(value);
       expected.push_back(track_record(value));
       send_interval(random_interval(ch, model_gen[ch] + 3, number));
+      random_clamps(ch, track_clamps);
       send_lock(ch, model_gen[ch], segment + number, 20);
     end
 
-    // Lock lost
+    // Lock lost, now and then with a clamp report on the same clock
     lost_gen = model_gen[ch];
-    send_lock(ch, model_gen[ch], segment + 3, 0);
-    expected.push_back(event_record(ch, lost_gen, EV_LOST, 0, segment + 3));
+    send_lock(ch, model_gen[ch], segment + 3, 0, $urandom_range(3) == 0);
+    expected.push_back(lost_record(ch, lost_gen, segment + 3));
     model_gen[ch]++;
     model_state[ch] = ST_LOST;
     repeat (NUM_CHANNELS + 2) @(negedge clk);
@@ -1010,6 +1128,8 @@ module tb_ctrl #(
     // Reports of the lost run change nothing
     send_lock(ch, lost_gen, segment + 4, 0);
     send_interval(random_interval(ch, lost_gen, 3));
+    send_clamp(ch, lost_gen);
+    random_clamps(ch, 1'b1);
     write_reg(ch_addr(ch, CH_NCO_FREQ), cfg.nco_freq);
     drain_records($sformatf("full run on channel %0d", ch));
     stop_channel(ch);
@@ -1092,7 +1212,7 @@ module tb_ctrl #(
           end
           if (step == 6) begin
             send_lock(ch, model_gen[ch], 8, 0);
-            expected.push_back(event_record(ch, model_gen[ch], EV_LOST, 0, 8));
+            expected.push_back(lost_record(ch, model_gen[ch], 8));
             model_gen[ch]++;
             model_state[ch] = ST_LOST;
             repeat (4) @(negedge clk);
@@ -1137,7 +1257,7 @@ module tb_ctrl #(
     end
     check_status(ch, "pull-in below the limit");
     send_lock(ch, model_gen[ch], 5, 3);
-    expected.push_back(event_record(ch, model_gen[ch], EV_LOST, 0, 5));
+    expected.push_back(lost_record(ch, model_gen[ch], 5));
     model_gen[ch]++;
     model_state[ch] = ST_LOST;
     repeat (4) @(negedge clk);
@@ -1428,7 +1548,7 @@ module tb_ctrl #(
       start_channel(ch, cfg, armed);
       begin
         lock_at_access(ch, lost_gen, 4, 1, 1'b0);
-        expected.push_back(event_record(ch, lost_gen, EV_LOST, 0, 4));
+        expected.push_back(lost_record(ch, lost_gen, 4));
         model_gen[ch]++;
       end
     join
@@ -1443,7 +1563,7 @@ module tb_ctrl #(
       command(ch, CMD_START_AT, 1'b1);
       lock_at_access(ch, lost_gen, 6, 2, 1'b1);
     join
-    expected.push_back(event_record(ch, lost_gen, EV_LOST, 0, 6));
+    expected.push_back(lost_record(ch, lost_gen, 6));
     model_gen[ch]++;
     model_state[ch] = ST_LOST;
     repeat (4) @(negedge clk);
@@ -1479,10 +1599,171 @@ module tb_ctrl #(
     drain_records("STOP against a loss");
   endtask
 
+  task automatic lose_channel(int ch, int seg_unit, int count, bit with_clamp = 1'b0);
+    send_lock(ch, model_gen[ch], seg_unit, count, with_clamp);
+    expected.push_back(lost_record(ch, model_gen[ch], seg_unit));
+    model_gen[ch]++;
+    model_state[ch] = ST_LOST;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Run-clamp bit of lock-lost and stopped events, each run ended with the
+  // bit that the model's live reports give
+  task automatic phase_run_clamp();
+    ChannelConfig cfg;
+    bit armed;
+    int ch;
+    int other;
+    int unsigned run_gen;
+    cfg   = new();
+    ch    = NUM_CHANNELS - 2;
+    other = NUM_CHANNELS - 1;
+    void'(cfg.randomize());
+
+    // Both channels from idle, an earlier phase may have left them lost
+    if (model_state[ch] != ST_IDLE) begin
+      stop_channel(ch);
+    end
+    if (model_state[other] != ST_IDLE) begin
+      stop_channel(other);
+    end
+    drain_records("before the clamp phase");
+    program_channel(ch, cfg);
+    program_channel(other, cfg);
+
+    // Reports in idle, in starting and of other generations. Starting keeps
+    // its generation into pull-in, so a report taken there would show.
+    send_clamp(ch, model_gen[ch]);
+    start_channel(ch, cfg, armed);
+    send_clamp(ch, model_gen[ch]);
+    begin_run(ch, cfg);
+    send_clamp(ch, model_gen[ch] - 1);
+    send_clamp(ch, model_gen[ch] + 1);
+    enter_track(ch, 2);
+    stop_channel(ch);
+    drain_records("clamp reports outside a run");
+
+    // Clamp in pull-in, lost at the pull-in limit, then a clean run from lost
+    write_reg(LOCK_CFG, 32'h0003_FF40);
+    start_channel(ch, cfg, armed);
+    begin_run(ch, cfg);
+    send_lock(ch, model_gen[ch], 0, 3);
+    send_clamp(ch, model_gen[ch]);
+    send_lock(ch, model_gen[ch], 1, 3);
+    send_lock(ch, model_gen[ch], 2, 3);
+    lose_channel(ch, 3, 3);
+    write_reg(LOCK_CFG, 32'h0400_2040);
+    send_clamp(ch, model_gen[ch] - 1);
+    send_clamp(ch, model_gen[ch]);
+    start_channel(ch, cfg, armed);
+    begin_run(ch, cfg);
+    enter_track(ch, 0);
+    lose_channel(ch, 1, 0);
+    drain_records("clamp in pull-in");
+
+    // Clamp in track and STOP, then a clean run from idle
+    start_channel(ch, cfg, armed);
+    begin_run(ch, cfg);
+    enter_track(ch, 0);
+    send_clamp(ch, model_gen[ch]);
+    stop_channel(ch);
+    send_clamp(ch, model_gen[ch] - 1);
+    start_channel(ch, cfg, armed);
+    begin_run(ch, cfg);
+    enter_track(ch, 0);
+    stop_channel(ch);
+    drain_records("clamp in track");
+
+    // Report on the clock of the lock-lost report and one on the clock after,
+    // which the new generation drops
+    start_channel(ch, cfg, armed);
+    begin_run(ch, cfg);
+    enter_track(ch, 1);
+    run_gen = model_gen[ch];
+    send_lock(ch, run_gen, 2, 0, 1'b1);
+    expected.push_back(lost_record(ch, run_gen, 2));
+    model_gen[ch]++;
+    model_state[ch] = ST_LOST;
+    drive_clamp(ch, run_gen);
+    @(negedge clk);
+    loop_clamp.valid = 1'b0;
+    repeat (4) @(negedge clk);
+    start_channel(ch, cfg, armed);
+    begin_run(ch, cfg);
+    stop_channel(ch);
+    drain_records("clamp with the lock loss");
+
+    // Report on the clock of the track decision: the track event is clear,
+    // the flag stays for the run
+    start_channel(ch, cfg, armed);
+    begin_run(ch, cfg);
+    enter_track(ch, 0, 1'b1);
+    lose_channel(ch, 1, 0);
+    drain_records("clamp with the track decision");
+
+    // Reports on the setup and completion clocks of a STOP count, one on the
+    // clock after it does not
+    for (int access_clock = 0; access_clock <= 2; access_clock++) begin
+      start_channel(ch, cfg, armed);
+      begin_run(ch, cfg);
+      if (access_clock == 1) begin
+        enter_track(ch, 0);
+      end
+      run_gen = model_gen[ch];
+      if (access_clock < 2) begin
+        note_clamp(ch, run_gen);
+      end
+      fork
+        stop_channel(ch);
+        clamp_at_stop(ch, run_gen, access_clock);
+      join
+      if (access_clock == 2) begin
+        note_clamp(ch, run_gen);
+      end
+      drain_records($sformatf("clamp on STOP clock %0d", access_clock));
+    end
+
+    // Two channels, the report of one leaves the other clear
+    start_channel(ch, cfg, armed);
+    begin_run(ch, cfg);
+    start_channel(other, cfg, armed);
+    begin_run(other, cfg);
+    send_clamp(other, model_gen[other]);
+    stop_channel(ch);
+    stop_channel(other);
+    drain_records("clamp of another channel");
+  endtask
+
+  // Every kind of report and both values of the bit in both run-end events
+  function automatic void check_clamp_coverage();
+    string reports[$];
+    string ends[$];
+    reports = '{"live", "stale", "idle", "starting", "lost"};
+    if (ACQ_EN) begin
+      reports.push_back("acquire");
+    end
+    ends = '{"lost set", "lost clear", "stopped set", "stopped clear"};
+    foreach (reports[slot]) begin
+      result.check(clamp_reports.exists(reports[slot]), $sformatf(
+                   "no clamp report with outcome %s", reports[slot]));
+    end
+    foreach (ends[slot]) begin
+      result.check(run_end_events.exists(ends[slot]), $sformatf(
+                   "no run-end event %s", ends[slot]));
+    end
+    foreach (clamp_reports[outcome]) begin
+      $display("clamp reports %s: %0d", outcome, clamp_reports[outcome]);
+    end
+    foreach (run_end_events[what]) begin
+      $display("run-end events %s: %0d", what, run_end_events[what]);
+    end
+  endfunction
+
   function automatic void model_reset();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       model_state[ch] = ST_IDLE;
       model_gen[ch]   = 0;
+      model_clamp[ch] = 1'b0;
       gain[ch]        = '0;
       j_sat[ch]       = 1'b0;
     end
@@ -1637,6 +1918,7 @@ module tb_ctrl #(
     pprot = '0;
     start_event = '0;
     lock = '0;
+    loop_clamp = '0;
     interval_valid = 1'b0;
     interval = '0;
     late_event = 1'b0;
@@ -1648,6 +1930,7 @@ module tb_ctrl #(
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       model_state[ch] = ST_IDLE;
       model_gen[ch] = 0;
+      model_clamp[ch] = 1'b0;
       pipe_written[ch] = 0;
       run_interval_n[ch] = 0;
     end
@@ -1692,6 +1975,7 @@ module tb_ctrl #(
       phase_acq_refused_handoff();
     end
     phase_command_races();
+    phase_run_clamp();
     phase_reset_in_access();
 
     // Reset while a channel runs, then a start from the first clock
@@ -1701,6 +1985,7 @@ module tb_ctrl #(
       bit armed;
       start_channel(2, cfg, armed);
       begin_run(2, cfg);
+      send_clamp(2, model_gen[2]);
     end
     drive_status_inputs();
     apply_reset();
@@ -1714,6 +1999,7 @@ module tb_ctrl #(
       stop_channel(2);
     end
     drain_records("after reset");
+    check_clamp_coverage();
 
     $display("%0d checks, %0d jumps, %0d arms, %0d stops, %0d acquisition commands", result.checks,
              jump_log.size(), arm_log.size(), stop_log.size(), acq_model.log.size());

@@ -534,10 +534,25 @@ task automatic phase_acq_handoff();
     program_acq_globals(setpoints[trial], $urandom_range(16'hFFFF), $urandom_range(16'hFFFF), 2,
                         1'b0);
     program_channel(ch, cfg);
-    acq_detect(ch, cfg, s_start, s0_delta, position);
+
+    // Clamp reports of the run in acquire and while the handoff starts are
+    // dropped, although the run keeps its generation into pull-in
+    fork
+      acq_detect(ch, cfg, s_start, s0_delta, position);
+      begin
+        wait (model_state[ch] == ST_ACQUIRE);
+        send_clamp(ch, model_gen[ch]);
+        wait (model_state[ch] == ST_STARTING);
+        repeat (4) @(negedge clk);
+        send_clamp(ch, model_gen[ch]);
+      end
+    join
     if (trial == 0) begin
       read_reg(IRQ_RAW, data);
       result.check(data[IRQ_BIT_ACQ_DONE], "acquisition-done cause not raised");
+    end
+    if (trial % 2 == 1) begin
+      send_clamp(ch, model_gen[ch]);
     end
     stop_channel(ch);
     drain_records($sformatf("handoff trial %0d", trial));
@@ -636,10 +651,11 @@ task automatic phase_acq_retry();
   for (int segment = 0; segment < 2; segment++) begin
     send_lock(ch, model_gen[ch], segment, 3);
   end
+  send_clamp(ch, model_gen[ch]);
   arms_before = arm_log.size();
   acq_model.plans[ch].push_back(make_plan(1'b0, 1'b0, 400));
   send_lock(ch, model_gen[ch], 2, 3);
-  expected.push_back(event_record(ch, model_gen[ch], EV_LOST, 0, 2));
+  expected.push_back(lost_record(ch, model_gen[ch], 2));
   model_gen[ch] += 2;
   model_state[ch] = ST_ACQUIRE;
   s_start = $urandom();

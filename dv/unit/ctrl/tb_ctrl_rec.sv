@@ -147,20 +147,22 @@ module tb_ctrl_rec #(
   // refused start the next start moves it on, which is modelled the same way.
   task automatic offer_event(int source, int channel, glj_event_e code);
     expected_t record;
-    event_valid[source]       = 1'b1;
-    event_in[source].ch       = CH_W'(channel);
-    event_in[source].gen      = live_gen[channel];
-    event_in[source].code     = code;
-    event_in[source].index    = next_tag;
-    event_in[source].seg_unit = UNIT_W'($urandom());
-    record.tag                = next_tag;
-    record.words              = 1;
-    record.ends_run           = code inside {EVT_START_REFUSED, EVT_LOCK_LOST, EVT_STOPPED};
-    record.source             = source;
-    record.word[0]            = header(TYPE_EVENT, channel, live_gen[channel]);
-    record.word[0][111:108]   = 4'(code);
-    record.word[0][95:64]     = next_tag;
-    record.word[0][63:48]     = event_in[source].seg_unit;
+    event_valid[source]        = 1'b1;
+    event_in[source].ch        = CH_W'(channel);
+    event_in[source].gen       = live_gen[channel];
+    event_in[source].code      = code;
+    event_in[source].index     = next_tag;
+    event_in[source].seg_unit  = UNIT_W'($urandom());
+    event_in[source].run_clamp = (code inside {EVT_LOCK_LOST, EVT_STOPPED}) && $urandom_range(1);
+    record.tag                 = next_tag;
+    record.words               = 1;
+    record.ends_run            = code inside {EVT_START_REFUSED, EVT_LOCK_LOST, EVT_STOPPED};
+    record.source              = source;
+    record.word[0]             = header(TYPE_EVENT, channel, live_gen[channel]);
+    record.word[0][111:108]    = 4'(code);
+    record.word[0][96]         = event_in[source].run_clamp;
+    record.word[0][95:64]      = next_tag;
+    record.word[0][63:48]      = event_in[source].seg_unit;
     if (record.ends_run) begin
       bump_pending[channel] = 1'b1;
     end
