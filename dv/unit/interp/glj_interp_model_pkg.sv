@@ -74,6 +74,7 @@ package glj_interp_model_pkg;
     real tol[3];
     bit loop_sat;
     bit carried_sat;
+    bit loop_clamp;
     bit table_error;
   } interp_expect_t;
 
@@ -433,6 +434,7 @@ package glj_interp_model_pkg;
         // first track segment.
         chan.carried_sat = !clamped && chan.loop_sat && !want.track;
         chan.loop_sat = clamped || chan.carried_sat;
+        want.loop_clamp = clamped;
       end
 
       chan.rate = rate_next;

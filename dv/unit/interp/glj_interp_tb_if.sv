@@ -17,6 +17,7 @@ interface glj_interp_tb_if (
   glj_table_wr_t              fll_wr;
   glj_table_wr_t              mode_wr;
   glj_interp_out_t            interp_out;
+  glj_loop_clamp_t            loop_clamp;
   logic                       table_error;
 
   // Probes inside the unit

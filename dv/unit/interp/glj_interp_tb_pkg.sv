@@ -29,6 +29,10 @@ package glj_interp_tb_pkg;
   localparam int CLAMP_SEGMENTS = 1100;
   localparam int CLAMP_CYCLES = 1_300_000;
 
+  // A sample is looked up on the clock it enters and updated on the next.
+  // The clamp report of its update is registered after that.
+  localparam int CLAMP_REPORT_LATENCY = 2;
+
   // ==========================================================================
   // Stimulus settings
   // ==========================================================================
@@ -174,6 +178,14 @@ package glj_interp_tb_pkg;
     glj_table_wr_t wr;
   } pending_write_t;
 
+  // Loop clamp report due from an applied update
+  typedef struct {
+    longint due;
+    int ch;
+    int gen;
+    bit track;
+  } clamp_report_t;
+
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -195,6 +207,7 @@ package glj_interp_tb_pkg;
     longint expected_cycle[$];
     int expected_ctx_write[$];
     glj_table_wr_t expected_dll_wr[$];
+    clamp_report_t expected_clamp[$];
     pending_write_t pending[$];
     glj_cfg_wr_t cfg_queue[$];
     int order_queue[$];
@@ -210,6 +223,8 @@ package glj_interp_tb_pkg;
     int track_sat_chips;
     int track_clear_chips;
     int dll_sat_writes;
+    int pullin_clamp_reports;
+    int track_clamp_reports;
     int unsigned fll_sat_percent;
     bit clamp_drive;
     int distance_seen[4];
@@ -768,6 +783,32 @@ package glj_interp_tb_pkg;
       result.check(vif.dll_wr == want, $sformatf("%s: entry differs", where));
     endfunction
 
+    // One report for every last chip that applies a clamped entry, none on
+    // other clocks
+    function void check_loop_clamp();
+      clamp_report_t want;
+      string where;
+      bit due;
+      due = expected_clamp.size() != 0 && expected_clamp[0].due == cycle;
+      if (!due) begin
+        if (vif.loop_clamp.valid) begin
+          result.fail($sformatf("cycle %0d: loop clamp report of channel %0d generation %0d",
+                                cycle, vif.loop_clamp.ch, vif.loop_clamp.gen));
+        end
+        return;
+      end
+      want  = expected_clamp.pop_front();
+      where = $sformatf("cycle %0d: loop clamp report of channel %0d", cycle, want.ch);
+      if (!vif.loop_clamp.valid) begin
+        result.fail($sformatf("%s missing", where));
+        return;
+      end
+      check_field(where, "channel", longint'(vif.loop_clamp.ch), longint'(want.ch));
+      check_field(where, "generation", longint'(vif.loop_clamp.gen), longint'(want.gen));
+      if (want.track) track_clamp_reports++;
+      else pullin_clamp_reports++;
+    endfunction
+
     function void check_outputs();
       glj_interp_out_t out;
       out = vif.interp_out;
@@ -782,6 +823,7 @@ package glj_interp_tb_pkg;
       end
       check_context_write();
       check_dll_write();
+      check_loop_clamp();
     endfunction
 
     // Starts, configuration and the sample of this clock
@@ -823,8 +865,14 @@ package glj_interp_tb_pkg;
       next_head = next_sample(next_cfg);
       note_distance(next_head);
       if (next_head.valid) begin
-        expected_out.push_back(model.predict(next_head));
+        interp_expect_t want;
+        want = model.predict(next_head);
+        expected_out.push_back(want);
         expected_cycle.push_back(cycle);
+        if (want.loop_clamp) begin
+          expected_clamp.push_back('{cycle + CLAMP_REPORT_LATENCY, int'(want.sb.ch),
+                                     int'(want.sb.gen), want.track});
+        end
         if (next_head.sb.active && !next_head.sb.acq) begin
           expected_ctx_write.push_back(int'(next_head.sb.ch));
         end
@@ -901,6 +949,7 @@ package glj_interp_tb_pkg;
       expected_cycle.delete();
       expected_ctx_write.delete();
       expected_dll_wr.delete();
+      expected_clamp.delete();
       pending.delete();
       cfg_queue.delete();
       model.reset();
@@ -1002,17 +1051,21 @@ package glj_interp_tb_pkg;
     endtask
 
     function void clear_sat_counts();
-      pullin_sat_chips  = 0;
-      carried_sat_chips = 0;
-      track_sat_chips   = 0;
-      track_clear_chips = 0;
-      dll_sat_writes    = 0;
+      pullin_sat_chips     = 0;
+      carried_sat_chips    = 0;
+      track_sat_chips      = 0;
+      track_clear_chips    = 0;
+      dll_sat_writes       = 0;
+      pullin_clamp_reports = 0;
+      track_clamp_reports  = 0;
     endfunction
 
     function void report_sat_counts(string part);
       $display("%s: marked chips %0d pull-in, %0d held into track, %0d track, %0d track unmarked",
                part, pullin_sat_chips, carried_sat_chips, track_sat_chips, track_clear_chips);
       $display("%s: %0d clamped DLL updates", part, dll_sat_writes);
+      $display("%s: %0d clamp reports in pull-in, %0d in track", part, pullin_clamp_reports,
+               track_clamp_reports);
     endfunction
 
     // Loop clamp marks on the chips. FLL entries are flagged at random while
@@ -1035,6 +1088,8 @@ package glj_interp_tb_pkg;
       if (fll_en) begin
         result.check(pullin_sat_chips > 1000 && carried_sat_chips > 200 && track_sat_chips > 1000,
                      "FLL entry marks not all seen");
+        result.check(pullin_clamp_reports > 10 && track_clamp_reports > 5,
+                     "FLL clamp reports not seen in pull-in and track");
       end
       result.check(track_clear_chips > 1000, "too few unmarked track chips");
 
@@ -1052,6 +1107,8 @@ package glj_interp_tb_pkg;
       clamp_drive = 0;
       report_sat_counts("DLL clamp");
       result.check(dll_sat_writes > 500, $sformatf("only %0d clamped DLL updates", dll_sat_writes));
+      result.check(track_clamp_reports > 500, $sformatf(
+                   "only %0d DLL clamp reports", track_clamp_reports));
       result.check(track_sat_chips > 100_000 && track_clear_chips > 100_000,
                    "DLL clamp marks not all seen");
     endtask
@@ -1166,6 +1223,7 @@ package glj_interp_tb_pkg;
       result.check(expected_out.size() == 0, "outputs still expected at the end");
       result.check(expected_ctx_write.size() == 0, "context writes still expected at the end");
       result.check(expected_dll_wr.size() == 0, "DLL writes still expected at the end");
+      result.check(expected_clamp.size() == 0, "loop clamp reports still expected at the end");
       $display("%0d chips checked, %0d context writes, %0d DLL writes, %0d table errors",
                chip_checks, ctx_writes_seen, dll_writes_seen, table_errors_seen);
       $display("%0d track intervals ended", intervals_seen);

@@ -25,8 +25,6 @@ module tb_interp #(
 
   glj_interp_tb_if tb_if (.clk(clk));
 
-  glj_loop_clamp_t loop_clamp;
-
   glj_interp #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .FLL_EN      (FLL_EN)
@@ -40,7 +38,7 @@ module tb_interp #(
       .i_fll_wr     (tb_if.fll_wr),
       .i_mode_wr    (tb_if.mode_wr),
       .o_interp     (tb_if.interp_out),
-      .o_loop_clamp (loop_clamp),
+      .o_loop_clamp (tb_if.loop_clamp),
       .o_table_error(tb_if.table_error)
   );
 
