@@ -777,10 +777,10 @@ kept.
      - 72.8
      - 91.7
    * - ``ctrl_rec``
-     - 29,242
+     - 29,370
      - 4
-     - 44.7
-     - 56.5
+     - 47.8
+     - 65.3
    * - ``freq_segment``
      - 32,312
      - 5 in detailed route, 4 before
@@ -809,7 +809,7 @@ Detailed route holds 0.3 GB to 0.6 GB of memory per 1,000 cells of the
 unit: 15.1 GB in ``freq_input``, 14.7 GB in ``freq_finalise``, 14.2 GB
 in ``nco``, 8.8 GB in ``agc``, 8.0 GB in ``interp_farrow`` and 6.2 GB in
 ``ctrl_regs``. ``freq_segment`` needs more than 13 GB and ``ctrl_rec``
-11 GB, so the two cannot run together. Two layouts at a time must stay
+10.5 GB, so the two cannot run together. Two layouts at a time must stay
 below about 21 GB together on the 24 GB machine, so beside ``freq_input``,
 ``freq_finalise`` or ``nco`` only a unit of about 11,000 cells can run.
 
@@ -879,10 +879,10 @@ the layout table of the README.
      - +2.19
      - 0
    * - ``ctrl_rec``
-     - 29,242 / 28,775
-     - 9, 0, 3
-     - −2.22
-     - 1
+     - 29,370 / 28,828
+     - 13, 0, 0
+     - +4.37
+     - 0
    * - ``ctrl_regs``
      - 10,929 / 13,900
      - 0, 0, 0

@@ -1246,13 +1246,13 @@ its search can wait behind the searches of other channels (section 11.1).
      - Generation
    * - [111:108]
      - Event: started 1, start refused 2, track 3, lock lost 4, stopped 5
+   * - [96]
+     - Run clamp: a loop term of the run was clamped (lock-lost and stopped
+       events only)
    * - [95:64]
      - Sample index of the event: the start index, the sample n_c
        (section 6.2) that evaluates the last chip of the deciding segment, or
        CH_SAMPLE_INDEX on the clock of a STOP
-   * - [96]
-     - Run clamp: a loop term of the run was clamped (lock-lost and stopped
-       events only)
    * - [63:48]
      - Segment number of the deciding segment
 

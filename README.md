@@ -252,7 +252,7 @@ and pass every check of `make pnr-report`.
 | track (glj_track with glj_pngen) | 2,937 | 6,925 | 42.4 % | 12 | +872 / +1,358 | +13.26 / +2.06 | 0 | 0 | 28.50 | `make pnr-track` |
 | acq_energy (glj_acq_energy) | 2,024 | 4,981 | 40.6 % | 2 | +1,098 / +1,488 | +30.54 / +2.16 | 0 | 0 | 12.80 | `make pnr-acq_energy` |
 | ctrl_load (glj_ctrl_load) | 1,478 | 3,354 | 44.1 % | 6 | +514 / +797 | +36.22 / +2.19 | 0 | 0 | 14.50 | `make pnr-ctrl_load` |
-| ctrl_rec (glj_ctrl_rec) | 5,034 | 12,278 | 41.0 % | 3 | +561 / +970 | +62.22 / +3.00 | 0 | 0 | 13.60 | `make pnr-ctrl_rec` |
+| ctrl_rec (glj_ctrl_rec) | 5,084 | 12,459 | 40.8 % | 3 | +744 / +984 | +46.66 / +4.37 | 0 | 0 | 13.70 | `make pnr-ctrl_rec` |
 | ctrl_regs (glj_ctrl_regs) | 2,153 | 7,582 | 28.4 % | 7 | +254 / +682 | +48.68 / +2.73 | 0 | 0 | 16.40 | `make pnr-ctrl_regs` |
 | ctrl_acq (glj_ctrl_acq) | 1,604 | 3,570 | 44.9 % | 5 | +212 / +653 | +22.11 / +2.25 | 0 | 0 | 12.30 | `make pnr-ctrl_acq` |
 | agc (glj_agc) | 4,340 | 10,444 | 41.6 % | 6 | +643 / +927 | +16.72 / +3.66 | 0 | 0 | 34.90 | `make pnr-agc` |
