@@ -775,8 +775,12 @@ written from the interface and run with assertions on.
        write and a read of IRQ_ENABLE) or from the wait clock or the clock
        after it (a START_AT write and a CH_PERIOD read) must be refused on the
        first clock after the reset with read data zero and without effect,
-       and a write set up on that clock must be carried out. ``ctrl`` uses 8 channels and
-       ``ctrl_32`` the full 32.
+       and a write set up on that clock must be carried out. Loop clamp
+       reports of the current and of other generations arrive in every
+       state, also on the clock of a lock report, a track decision and a
+       STOP, and the run-clamp bit of each lock-lost and stopped event is
+       checked against the testbench's own flag. ``ctrl`` uses 8 channels
+       and ``ctrl_32`` the full 32.
    * - ``ctrl``, ``ctrl_32`` (acquisition)
      - A ``glj_acq`` model answers commands with planned results. START_ACQ
        arm and pipeline copy, every command field, the shift at setpoints on

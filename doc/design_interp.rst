@@ -662,7 +662,8 @@ are listed below.
      - ``chip.sat`` on every chip: FLL entries flagged at random in pull-in
        and track with pull-in marks held into track, then two channels whose
        DLL is driven into its clamp in track by full gains and a full-scale
-       discriminator
+       discriminator. Every test checks ``o_loop_clamp`` against the applied
+       entries written with ``sat``, two clocks after the sample
      - Pass
    * - interp_dll
      - glj_dll alone against the DLL rule of section 6.3, discriminators
