@@ -142,6 +142,20 @@ class glj_model_channel;
   real dll_excess;
   bit dll_pinned;
 
+  // Run clamp: an update of the run that clamped I, r, R or C has been
+  // applied. An applied open mark leaves the flag undecided unless a certain
+  // one has been applied as well.
+  bit run_clamp;
+  bit run_clamp_open;
+  longint unsigned run_clamp_clock;
+  longint run_clamp_first;
+  int unsigned run_clamps;
+
+  // The design applies an update some clocks after the model, which applies
+  // it on the transfer of the sample. A STOP within the lock event latency
+  // bound after the first clamp applied leaves the stopped event's bit open.
+  localparam longint unsigned STOP_CLAMP_WINDOW = 410;
+
   // Bound of the design's FLL correction against the model's
   int unsigned spread_sources;
   glj_model_spread spread_drift;
@@ -201,6 +215,7 @@ class glj_model_channel;
     agc.irq_saturation = 0;
     records.delete();
     run_close_calls = close_calls;
+    clear_run_clamp();
     status_restart();
   endfunction
 
@@ -260,6 +275,7 @@ class glj_model_channel;
     distance = cfg.start_index - next_index;
     arm_refuse = distance >= 32'h8000_0000;
     arm_ambiguous = !arm_refuse && distance < arm_window;
+    clear_run_clamp();
     status_restart();
   endfunction
 
@@ -267,6 +283,7 @@ class glj_model_channel;
     glj_exp_record rec;
     rec = new_event(EV_STOPPED, next_index, 0);
     rec.index_care = 0;
+    if (state == ST_PULLIN || state == ST_TRACK) stop_clamp(rec);
     records.push_back(rec);
     gen = (gen + 1) % 16;
     state = ST_IDLE;
@@ -319,6 +336,7 @@ class glj_model_channel;
     attempt_clock = clock_now;
     last_capture_valid = 0;
     run_close_calls = close_calls;
+    clear_run_clamp();
     rec = new_event(EV_STARTED, next_index, 0);
     rec.index_care = 0;
     records.push_back(rec);
@@ -550,7 +568,43 @@ class glj_model_channel;
     rec.segment = seg;
     rec.segment_care = 0;
     rec.made_at = next_index;
+    rec.made_clock = clock_now;
+    rec.run_clamp = 0;
+    rec.run_clamp_care = 1;
     return rec;
+  endfunction
+
+  // ==========================================================================
+  // Run clamp
+  // ==========================================================================
+
+  function void clear_run_clamp();
+    run_clamp = 0;
+    run_clamp_open = 0;
+    run_clamp_clock = 0;
+    run_clamp_first = -1;
+    run_clamps = 0;
+  endfunction
+
+  // Updates that take effect from a segment, applied on the chip before it
+  function void apply_marks(longint marked);
+    if (!sat_mark.exists(marked)) return;
+    if (!sat_mark[marked]) begin
+      run_clamp_open = 1;
+      return;
+    end
+    if (!run_clamp) begin
+      run_clamp_clock = clock_now;
+      run_clamp_first = marked;
+    end
+    run_clamp = 1;
+    run_clamps++;
+  endfunction
+
+  function void stop_clamp(glj_exp_record rec);
+    rec.run_clamp = run_clamp;
+    if (run_clamp) rec.run_clamp_care = rec.made_clock - run_clamp_clock >= STOP_CLAMP_WINDOW;
+    else rec.run_clamp_care = !run_clamp_open;
   endfunction
 
   // ==========================================================================
@@ -664,6 +718,7 @@ class glj_model_channel;
     pullin_open = 0;
     dll_excess = 0.0;
     dll_pinned = 0;
+    clear_run_clamp();
     track_decided = 0;
     track_first = 0;
     clear_interval();
@@ -869,6 +924,7 @@ class glj_model_channel;
       entry.angle = angle;
       entry.phase = phase;
       entry.disc = disc;
+      entry.integrator = dll_integrator;
       entry.rate = rate;
       entry.fll = fll_now;
       entry.lock_count = lock_count;
@@ -933,6 +989,10 @@ class glj_model_channel;
       end
     end
 
+    // Updates that take effect from the next segment are applied on this
+    // segment's last chip, ahead of the lock decision
+    apply_marks(seg + 1);
+
     // State changes
     if (!track_decided && lock_count >= loop.lock_track) begin
       track_decided = 1;
@@ -957,6 +1017,8 @@ class glj_model_channel;
     rec = new_event(EV_LOCK_LOST, last_index, 32'(seg));
     rec.segment_care = 1;
     rec.index_time = time_last - $floor(time_last);
+    rec.run_clamp = run_clamp;
+    rec.run_clamp_care = run_clamp || !run_clamp_open;
     records.push_back(rec);
     gen = (gen + 1) % 16;
     state = ST_LOST;
@@ -983,6 +1045,7 @@ class glj_model_channel;
     if (lost_at < 0 || stop_at != lost_at + 1 || stop_at != records.size() - 1) return 0;
     if (state != ST_IDLE || reacquire) return 0;
     records[stop_at].gen = records[lost_at].gen;
+    stop_clamp(records[stop_at]);
     records.delete(lost_at);
     gen = (gen + 15) % 16;
     irq_lock_lost = lost_irq_before;

@@ -466,6 +466,11 @@ class glj_exp_record;
   bit segment_care;
   real index_time;
 
+  // Run clamp of a lock-lost or stopped event, and the clock it was made on
+  bit run_clamp;
+  bit run_clamp_care;
+  longint unsigned made_clock;
+
   // Track
   int unsigned interval;
   int unsigned segments;
@@ -509,8 +514,12 @@ class glj_exp_record;
       );
     end
     if (kind == KIND_EVENT) begin
-      return $sformatf("event ch %0d gen %0d code %0d index %0d seg %0d", ch, gen, event_code,
-                       index, segment);
+      if (!run_clamp_care) begin
+        return $sformatf("event ch %0d gen %0d code %0d index %0d seg %0d clamp %0d (open)", ch,
+                         gen, event_code, index, segment, run_clamp);
+      end
+      return $sformatf("event ch %0d gen %0d code %0d index %0d seg %0d clamp %0d", ch, gen,
+                       event_code, index, segment, run_clamp);
     end
     return $sformatf(
         "track ch %0d gen %0d interval %0d N %0d sref %0d freq %0.1f phase %0.5f (rho %0.5f, mean offset %0.4f) mag %0.2f lock %0d%0d sat %0d%0s",
@@ -545,6 +554,7 @@ typedef struct {
   real angle;
   real phase;
   real disc;
+  real integrator;
   real rate;
   real fll;
   int unsigned lock_count;

@@ -9,6 +9,7 @@ class glj_top_record;
   int ch;
   int gen;
   int event_code;
+  bit run_clamp;
   int unsigned index;
   int unsigned segment;
   int unsigned interval;
@@ -73,9 +74,10 @@ class glj_top_record;
       end
     end else if (kind == KIND_EVENT) begin
       event_code = int'(w0[111:108]);
+      run_clamp = w0[96];
       index = w0[95:64];
       segment = 32'(w0[63:48]);
-      if (w0[114:112] != 0 || w0[107:96] != 0 || w0[47:0] != 0) begin
+      if (w0[114:112] != 0 || w0[107:97] != 0 || w0[47:0] != 0) begin
         reserved_error = "reserved bits of the event word set";
       end
     end
@@ -88,8 +90,8 @@ class glj_top_record;
 
   function string describe();
     if (kind == KIND_EVENT) begin
-      return $sformatf("event ch %0d gen %0d code %0d index %0d seg %0d", ch, gen, event_code,
-                       index, segment);
+      return $sformatf("event ch %0d gen %0d code %0d index %0d seg %0d clamp %0d", ch, gen,
+                       event_code, index, segment, run_clamp);
     end
     if (kind == KIND_TRACK) begin
       return $sformatf(
@@ -160,6 +162,8 @@ class glj_top_scoreboard;
   int unsigned track_per_ch[MAX_CHANNELS];
   int unsigned sat_per_ch[MAX_CHANNELS];
   int unsigned events_matched;
+  int unsigned clamp_per_ch[MAX_CHANNELS];
+  int unsigned clamp_open;
   int unsigned acq_matched;
   int unsigned acq_per_ch[MAX_CHANNELS];
   int unsigned stale_dropped;
@@ -235,6 +239,8 @@ class glj_top_scoreboard;
     gain_order = $test$plusargs("gain_order");
     foreach (track_per_ch[ch]) track_per_ch[ch] = 0;
     foreach (sat_per_ch[ch]) sat_per_ch[ch] = 0;
+    foreach (clamp_per_ch[ch]) clamp_per_ch[ch] = 0;
+    clamp_open = 0;
     foreach (acq_per_ch[ch]) acq_per_ch[ch] = 0;
     acq_matched = 0;
     foreach (latency_checked[k]) begin
@@ -351,6 +357,7 @@ class glj_top_scoreboard;
       end
     end
     if (exp.segment_care && got.segment != exp.segment) diff = {diff, " segment"};
+    if (exp.run_clamp_care && got.run_clamp != exp.run_clamp) diff = {diff, " run clamp"};
     return diff;
   endfunction
 
@@ -650,6 +657,12 @@ class glj_top_scoreboard;
       if (exp.sat_care && exp.sat) sat_per_ch[ch]++;
     end else begin
       events_matched++;
+      if (exp.run_clamp_care && exp.run_clamp) clamp_per_ch[ch]++;
+      if (!exp.run_clamp_care) begin
+        clamp_open++;
+        $display("scoreboard: ch %0d run clamp of %s not compared, model %0d with a clamp near its limit or applied within %0d clocks of the STOP",
+                 ch, got.describe(), exp.run_clamp, glj_model_channel::STOP_CLAMP_WINDOW);
+      end
     end
   endfunction
 

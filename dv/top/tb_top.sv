@@ -34,6 +34,7 @@ module tb_top #(
     glj_top_env env;
     glj_top_sat_tests tests;
     string reason;
+    int unsigned clamped;
 
     env   = new(bench, NUM_CHANNELS, ACQ_EN, FLL_EN, "one_channel", DEFAULT_BUDGET);
     tests = new(env);
@@ -49,6 +50,10 @@ module tb_top #(
     $display("%s: worst frequency %0.1f, code phase %0.6f chip, magnitude %0.2f, gain %0.2f",
              env.name, env.sb.worst_freq / REC_FREQ_SCALE, env.sb.worst_phase, env.sb.worst_mag,
              env.sb.worst_gain);
+    clamped = 0;
+    foreach (env.sb.clamp_per_ch[ch]) clamped += env.sb.clamp_per_ch[ch];
+    $display("%s: %0d events with the run clamp set, %0d with it not compared", env.name, clamped,
+             env.sb.clamp_open);
     env.report_close_calls();
     env.report(reason);
     $finish;
