@@ -63,7 +63,8 @@ The testbench is built from the following parts.
      - ``dv/top/tb_top.sv``, ``glj_top_tests.svh``, ``glj_top_ctrl_tests.svh``,
        ``glj_top_acq_tests.svh``, ``glj_top_pullin_tests.svh``,
        ``glj_top_cmd_tests.svh``, ``glj_top_load_tests.svh``,
-       ``glj_top_freq_tests.svh``, ``glj_top_bus_tests.svh``
+       ``glj_top_freq_tests.svh``, ``glj_top_bus_tests.svh``,
+       ``glj_top_sat_tests.svh``, ``glj_top_clamp_tests.svh``
      - Test cases selected by ``+test=NAME``
    * - Accuracy runs
      - ``dv/accuracy/tb_accuracy.sv``, ``glj_accuracy_tests.svh``,
@@ -198,6 +199,13 @@ the point is then settled in the specification.
    * - Clamp of a loop term, of J, of F_N or of the residual quotient
      - An update whose value before the limit lies outside the range. A value
        that lands exactly on the limit is not a clamp.
+   * - Run clamp of a lock-lost event
+     - Covers every update that takes effect up to segment d + 1, where d is
+       the deciding segment, because those are applied on or before the last
+       chip of segment d
+   * - Run clamp of a stopped event
+     - Covers the updates that the model applied on samples transferred up
+       to the clock of the STOP
    * - F_N limit with FLL_EN = 0
      - The specification limits F_N and reports the limit in either build.
        The model does not yet follow this, so in a build with FLL_EN = 0 the
@@ -297,6 +305,9 @@ arithmetic.
        below 16,384, and not compared when a loop term, F_N or the residual
        quotient of the interval lies within the bound given below of its
        limit
+   * - Run clamp of an event
+     - Exact, except for a clamp near its limit or applied within 410 clocks
+       before a STOP, as given below
    * - Reserved bits
      - Zero
 
@@ -323,6 +334,18 @@ worth of the discriminator tolerance times ``DLL_KI`` for the DLL integrator
 bound B_k of section 3.2 for the drift and the correction, within T_N + 1 for
 F_N and within 1/64 for the quotient. The discriminator tolerance follows
 from the magnitude tolerance of the early and late sums.
+
+Bit [96] of every event record is compared. The model sets it in a lock-lost
+or stopped event when an applied update of the run clamped I, r, R or C,
+whether or not a track record carried the mark, and expects it clear in
+started, start-refused and track events. An update is applied on the last
+chip before the segment it marks. A mark that the model leaves open leaves
+the bit open, unless a certain mark has been applied as well. The model
+applies an update on the transfer of the sample that evaluates the chip, and
+the design does so some clocks later. A stopped event whose first certain
+clamp was applied less than 410 clocks (the lock-lost event latency bound)
+before the STOP is therefore not compared. The scoreboard prints a line for
+every event whose bit it does not compare, and ``tb_top`` prints the count.
 
 The interval that ends on the segment that takes the channel to lost writes
 no record. No test makes a track record from an all-zero input, because the
@@ -444,7 +467,7 @@ an error. Start-refused events and acquisition records are not timed.
 
 Each test prints, per kind, the worst latency, the records timed and those
 skipped. ``top_full_load`` and ``top_full_load_open`` drive TREADY at random,
-so they time only a few started events. The worst figures over the 55
+so they time only a few started events. The worst figures over the 59
 top-level tests are listed below. The track record figure is the burst of 32
 intervals ending together.
 
@@ -864,6 +887,38 @@ The tests below run in ``make test`` on seed 1. Every test uses
        then held at 0.1248 sample per chip for 300 segments, which the
        channel tracks. The model decides which records carry the flag, and
        at least one must, after at least one without it.
+   * - ``top_loop_clamp_lost``
+     - default
+     - ``DLL_KP`` = 2,048, ``DLL_KI`` = 65,535, ``CH_SPACING`` = 32,
+       ``LOCK_MAX`` = 1, ``LOCK_TRACK`` = 2 and ``PULLIN_LIMIT`` = 1,960,
+       so the channel cannot leave pull-in. Channel 9 alone, one sample per
+       clock, with a code of period 1,023, a pilot of 3,000 LSB per component
+       in noise of 150 LSB, zero carrier and ``CH_NCO_FREQ`` 0, started at
+       index 200 on the pilot's code phase. From segment 16 the chip period
+       grows by 35 x 2^-19 sample per chip each segment. The DLL follows it
+       until the update from segment 1,887 clamps r, and the ramp then turns
+       back at the same slope to 2.121 samples and is held, with a few more
+       clamps on the way. The lock-lost event of segment 1,960 must carry the
+       run clamp, and the model must predict it as certain.
+   * - ``top_loop_clamp_lost_open``
+     - ACQ_EN = 0, FLL_EN = 0
+     - As ``top_loop_clamp_lost``
+   * - ``top_loop_clamp_stop``
+     - default
+     - The ramp of ``top_loop_clamp_lost`` with ``PULLIN_LIMIT`` = 4,000,
+       stopped in pull-in 8 segments (about 4,600 clocks) after the first
+       clamp that the model applies. The stopped event must carry the run
+       clamp and ``CH_SAMPLE_INDEX`` of the STOP.
+   * - ``top_loop_clamp_track``
+     - default
+     - As ``top_loop_clamp_lost`` with ``LOCK_TRACK`` = 1 and
+       ``INTERVAL_N`` = 150, so the channel tracks from segment 2. The ramp
+       is held at 0.122 sample per chip from about segment 1,842 until the
+       interval from segment 1,952 begins, then resumes. The rate clamps with
+       its first mark on segment 1,998, the code slips off, and the channel
+       is lost on segment 2,008 in the same interval. No track record may
+       carry the saturation flag, and the lock-lost event must carry the run
+       clamp.
    * - ``top_fn_limit``
      - default
      - All FLL gains zero and ``LOCK_THRESHOLD`` = 1. Channel 27 alone at

@@ -24,6 +24,7 @@ package glj_top_tb_pkg;
   `include "glj_top_freq_tests.svh"
   `include "glj_top_bus_tests.svh"
   `include "glj_top_sat_tests.svh"
+  `include "glj_top_clamp_tests.svh"
 
 endpackage
 /* verilator lint_on DECLFILENAME */

@@ -32,7 +32,7 @@ module tb_top #(
 
   initial begin
     glj_top_env env;
-    glj_top_sat_tests tests;
+    glj_top_clamp_tests tests;
     string reason;
     int unsigned clamped;
 

@@ -119,3 +119,17 @@ top_$(1)_TIMEOUT := 1800
 endef
 
 $(foreach test,$(SAT_TESTS),$(eval $(call sat_test,$(test))))
+
+# Run clamp of lock-lost and stopped events, default build
+CLAMP_TESTS := loop_clamp_lost loop_clamp_stop loop_clamp_track
+
+$(foreach test,$(CLAMP_TESTS),$(eval $(call sat_test,$(test))))
+
+# The DLL part without acquisition and FLL
+TESTS += top_loop_clamp_lost_open
+top_loop_clamp_lost_open_TOP := tb_top
+top_loop_clamp_lost_open_FILES := $(TOP_TB_FILES)
+top_loop_clamp_lost_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
+top_loop_clamp_lost_open_ARGS := +test=loop_clamp_lost
+top_loop_clamp_lost_open_SEED := 1
+top_loop_clamp_lost_open_TIMEOUT := 1800
