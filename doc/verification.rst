@@ -306,7 +306,7 @@ arithmetic.
        quotient of the interval lies within the bound given below of its
        limit
    * - Run clamp of an event
-     - Exact, except for a clamp near its limit or applied within 410 clocks
+     - Exact, except for a clamp near its limit or applied within 32 clocks
        before a STOP, as given below
    * - Reserved bits
      - Zero
@@ -342,8 +342,8 @@ started, start-refused and track events. An update is applied on the last
 chip before the segment it marks. A mark that the model leaves open leaves
 the bit open, unless a certain mark has been applied as well. The model
 applies an update on the transfer of the sample that evaluates the chip, and
-the design does so some clocks later. A stopped event whose first certain
-clamp was applied less than 410 clocks (the lock-lost event latency bound)
+the design does so after the head and the interpolator update stage. A
+stopped event whose first certain clamp was applied less than 32 clocks
 before the STOP is therefore not compared. The scoreboard prints a line for
 every event whose bit it does not compare, and ``tb_top`` prints the count.
 

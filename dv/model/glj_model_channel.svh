@@ -151,10 +151,10 @@ class glj_model_channel;
   longint run_clamp_first;
   int unsigned run_clamps;
 
-  // The design applies an update some clocks after the model, which applies
-  // it on the transfer of the sample. A STOP within the lock event latency
-  // bound after the first clamp applied leaves the stopped event's bit open.
-  localparam longint unsigned STOP_CLAMP_WINDOW = 410;
+  // The model applies an update on the transfer of its sample, the design
+  // after the head and the interpolator update stage. A STOP within this
+  // many clocks of the first clamp applied leaves the stopped event's bit open.
+  localparam longint unsigned STOP_CLAMP_WINDOW = 32;
 
   // Bound of the design's FLL correction against the model's
   int unsigned spread_sources;
