@@ -313,6 +313,11 @@ the suite and are listed in `dv/known_failures.txt`.
 - In the build without FLL the model does not compare the saturation bit of
   a record whose F_N lies near or beyond its limit (verification, section
   2.2).
+- The run-clamp bit of the lock-lost and stopped events is checked at the
+  top level on DLL clamps only (`top_loop_clamp_lost`, `_stop`, `_track`).
+  Reports of clamped FLL entries are checked in the glj_interp unit tests,
+  and a clamped run that is stopped during its lock loss or re-acquired
+  automatically only in the glj_ctrl unit tests (verification, section 3.1).
 - Mutant m01 of `make mutants` is waived, because slang refuses the
   zero-length arrays of the mutated half-band, so eqy cannot read it
   (verification, section 7).
