@@ -347,9 +347,9 @@ stopped event whose first certain clamp was applied less than 32 clocks
 before the STOP is therefore not compared. The scoreboard prints a line for
 every event whose bit it does not compare, and ``tb_top`` prints the count.
 The top-level tests of the bit clamp the DLL rate only. Reports of clamped
-FLL entries are checked in the glj_interp unit tests, and a clamped run that
-is stopped during its lock loss or re-acquired automatically in the glj_ctrl
-unit tests.
+FLL entries are checked in the glj_interp unit tests. A clamp report on the
+clock of a lock loss or a STOP, and a clamped run that is lost and
+re-acquired automatically, are checked in the glj_ctrl unit tests.
 
 The interval that ends on the segment that takes the channel to lost writes
 no record. No test makes a track record from an all-zero input, because the

@@ -316,8 +316,8 @@ the suite and are listed in `dv/known_failures.txt`.
 - The run-clamp bit of the lock-lost and stopped events is checked at the
   top level on DLL clamps only (`top_loop_clamp_lost`, `_stop`, `_track`).
   Reports of clamped FLL entries are checked in the glj_interp unit tests,
-  and a clamped run that is stopped during its lock loss or re-acquired
-  automatically only in the glj_ctrl unit tests (verification, section 3.1).
+  and a clamp report on the clock of a lock loss or a STOP only in the
+  glj_ctrl unit tests (verification, section 3.1).
 - Mutant m01 of `make mutants` is waived, because slang refuses the
   zero-length arrays of the mutated half-band, so eqy cannot read it
   (verification, section 7).
