@@ -442,8 +442,8 @@ sums (fakeregfile_128x64). The correlator and shadow banks are 15,360 flops
 and the taps 512.
 
 In the default build synthesized at the slow corner (``make synth-default``),
-``glj_acq`` is 197,633 cells, of which 19,620 are flops, and three macros
-after floorplan, with at least 1,386 ps of setup slack on paths into and out
+``glj_acq`` is 197,418 cells, of which 19,620 are flops, and three macros
+after floorplan, with at least 1,332 ps of setup slack on paths into and out
 of the unit at 2,604 ps.
 
 5. Verification

@@ -419,8 +419,8 @@ about 0.19 dB, so the last of them can land just outside 0.25 dB.
 -------------------
 
 In the default build synthesized at the slow corner (``make synth-default``)
-``glj_agc`` is 27,521 cells, 2,697 of them flops, and six
-``fakeregfile_32x46`` tiles after floorplan, with at least 1,222 ps of setup
+``glj_agc`` is 27,420 cells, 2,697 of them flops, and six
+``fakeregfile_32x46`` tiles after floorplan, with at least 1,183 ps of setup
 slack on paths into and out of it.
 
 2. Ports

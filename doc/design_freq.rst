@@ -707,8 +707,8 @@ result against 320 clocks from the snapshot (``a_slope_budget``,
 ``a_record_budget``).
 
 In the default build synthesized at the slow corner (``make synth-default``)
-``glj_freq`` is 125,204 cells, 20,942 flops and 39 register-file tiles after
-floorplan, with at least 929 ps of setup slack on paths into it.
+``glj_freq`` is 125,351 cells, 20,942 flops and 39 register-file tiles after
+floorplan, with at least 955 ps of setup slack on paths into it.
 
 Every stage holds at most one adder of up to 80 bits, one shifter or
 a ``glj_mult``. The two 29 x 29 products of the timing residual in

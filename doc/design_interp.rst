@@ -597,9 +597,9 @@ floorplan (``make synth-default``) are listed below.
    * - Item
      - Result
    * - Cells
-     - 126,416
+     - 126,256
    * - Flops
-     - 13,539
+     - 13,540
    * - Macros
      - 19 fakeregfile_32x46 tiles (section 2.2)
    * - Worst setup slack into and out of the unit

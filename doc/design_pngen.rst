@@ -283,12 +283,12 @@ is not reported apart from ``glj_track``, which contains it.
      - Macros
      - Worst setup slack (ps)
    * - ``glj_jump``
-     - 27,899
+     - 27,919
      - 2,961
      - 0
-     - 1,981
+     - 1,975
    * - ``glj_track`` with ``glj_pngen``
-     - 10,438
+     - 10,440
      - 2,170
      - 12
      - 1,616

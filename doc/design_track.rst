@@ -122,7 +122,7 @@ after the last chip, which is defined in ``glj_track_pkg`` from
 With ``GLJ_MACROS`` the unit takes 12 ``fakeregfile_32x46`` tiles: five for
 its context and seven in the code bank (two for the code context and five for
 the configuration table). In the ACQ_EN = 0, FLL_EN = 0 build synthesized at
-the slow corner (``make synth-acq0_fll0``), ``glj_track`` is 10,438
+the slow corner (``make synth-acq0_fll0``), ``glj_track`` is 10,440
 cells, of which 2,170 are flops, after floorplan, with at least 1,616 ps of setup slack on paths into and out
 of the unit at 2,604 ps. The unit has no build parameter, so the default
 build holds the same logic.

@@ -398,8 +398,8 @@ table.
      - Passes on the netlist of section 5.3 (compile 44 s at 4.3 GB, run
        70 s at 1.6 GB)
    * - ``make xstart-netlist-default``
-     - Passes on the netlist of section 5.3 (compile 57 s at 6.5 GB, run
-       97 s at 2.3 GB)
+     - Passes on the netlist of section 5.3 (compile 62 s at 6.5 GB, run
+       95 s at 2.4 GB)
    * - ``make xstart-netlist-jump``
      - Passes on the ``glj_jump`` netlist with the reset of its row and bit
        counters. A netlist without that reset goes unknown from the first
@@ -411,7 +411,7 @@ table.
    * - ``make gls-default``
      - ``full_load`` passes on the netlist of section 5.3 (317,561 clocks,
        one acquisition, 76 track and 66 event records, 513 gain words,
-       blocks built in 1,005 s, testbench build 108 s, run 164 s)
+       blocks built in 995 s, testbench build 99 s, run 159 s)
 
 The row and bit counters of ``glj_jump`` are reset for the netlist
 simulation. Without the reset, synthesis folds the hold path of the row
@@ -440,7 +440,7 @@ so every net is timed with the capacitance of its pins alone and the figures
 carry no wire delay. The report leaves out every path from ``i_rst_n``.
 
 Setup is met at both corners: +327 ps at WC and +967 ps at BC in the default
-build, +446 ps and +944 ps without acquisition and FLL. Hold, reported with
+build, +374 ps and +990 ps without acquisition and FLL. Hold, reported with
 an ideal clock before the clock tree and any hold repair, is −18 ps at both
 corners in both builds, and it does not fail the run (section 5). The worst
 hold paths run from ``paddr`` straight into the read address of the
@@ -551,22 +551,22 @@ This logic is timed only in the synthesis and floorplan of ``make synth``.
      - Cells
      - Parts
    * - ``glj_acq``
-     - 197,633
-     - Bank of 256 correlator cells 159,620, laid out as a slice of 32
-       cells, decision 12,431, energy 10,293, replica lane 5,505, peak list
-       3,738
+     - 197,418
+     - Bank of 256 correlator cells 159,467, laid out as a slice of 32
+       cells, decision 12,407, energy 10,429, replica lane 5,505, peak list
+       3,745
    * - ``glj_interp``
-     - 126,416
-     - Half-band filter 31,135, three Farrow points 77,880 together, DLL
-       6,442
+     - 126,256
+     - Half-band filter 31,345, three Farrow points 75,715 together, DLL
+       6,511
    * - ``glj_freq``
-     - 125,204
-     - Input stage with the CORDIC 42,363, segment unit 32,131, finaliser
-       41,466, FLL 8,419
+     - 125,351
+     - Input stage with the CORDIC 42,443, segment unit 33,358, finaliser
+       41,086, FLL 8,503
    * - ``glj_ctrl``
-     - 62,646, just above the limit
-     - Record path 28,903, register block 11,013, its own logic 9,208,
-       acquisition control 6,977, start loader 5,364
+     - 63,756, just above the limit
+     - Record path 29,906, register block 10,979, its own logic with the
+       check table 10,487, acquisition control 6,945, start loader 5,464
 
 6.1 Port budgets
 ----------------

@@ -200,13 +200,13 @@ following table.
 | Coverage of the RTL, lines and branches | ≥ 90 % | 99.4 % of lines, 98.8 % of branches, every cover point of the test plan hit | `make coverage` |
 | Clock at the slow corner, default build, after floorplan | 2.604 ns, no negative slack | +327 ps worst setup slack at WC, +967 ps at BC | `make synth-default` |
 | Hold after floorplan, default build, ideal clock, before hold repair | Reported only, hold is signed off on the layout | −18 ps at WC and BC | `make synth-default` |
-| Cells, default build | | 627,542 cells, 76,077 flops, 107 macros | `make synth-default` |
-| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +446 ps worst setup slack at WC, +944 ps at BC | `make synth-acq0_fll0` |
+| Cells, default build | | 628,075 cells, 76,154 flops, 107 macros | `make synth-default` |
+| Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +374 ps worst setup slack at WC, +990 ps at BC | `make synth-acq0_fll0` |
 | Hold after floorplan, ACQ_EN=0 FLL_EN=0, ideal clock, before hold repair | Reported only, hold is signed off on the layout | −18 ps at WC and BC | `make synth-acq0_fll0` |
-| Cells, ACQ_EN=0 FLL_EN=0 | | 408,949 cells, 53,731 flops, 89 macros | `make synth-acq0_fll0` |
+| Cells, ACQ_EN=0 FLL_EN=0 | | 409,016 cells, 53,812 flops, 89 macros | `make synth-acq0_fll0` |
 | Top-level test `full_load` on the synthesized netlist in Verilator, ACQ_EN=0 FLL_EN=0 | Passes against the model | Passes, 267,879 clocks, 64 track records, 64 event records and 443 gain words against the model (blocks built in 884 s, testbench build 76 s, run 84 s) | `make gls-acq0_fll0` |
-| Top-level test `full_load` on the synthesized netlist in Verilator, default build | Passes against the model | Passes, 317,561 clocks, one acquisition, 76 track records, 66 event records and 513 gain words against the model (blocks built in 1,005 s, testbench build 108 s, run 164 s) | `make gls-default` |
-| Synthesized netlist from unknown state through reset in Icarus, default build | Every control output known | Passes (compile 57 s at 6.5 GB, run 97 s at 2.3 GB) | `make xstart-netlist-default` |
+| Top-level test `full_load` on the synthesized netlist in Verilator, default build | Passes against the model | Passes, 317,561 clocks, one acquisition, 76 track records, 66 event records and 513 gain words against the model (blocks built in 995 s, testbench build 99 s, run 159 s) | `make gls-default` |
+| Synthesized netlist from unknown state through reset in Icarus, default build | Every control output known | Passes (compile 62 s at 6.5 GB, run 95 s at 2.4 GB) | `make xstart-netlist-default` |
 | Synthesized netlist from unknown state through reset in Icarus, ACQ_EN=0 FLL_EN=0 | Every control output known | Passes (compile 44 s at 4.3 GB, run 70 s at 1.6 GB) | `make xstart-netlist-acq0_fll0` |
 
 ### Synthesis
@@ -218,15 +218,15 @@ left out). Conditions and worst paths are in the build flow, section 5.3.
 
 | Unit | Default: cells, flops, macros | Default: slack to / from | ACQ_EN=0 FLL_EN=0: cells, flops, macros | ACQ_EN=0 FLL_EN=0: slack to / from |
 |---|---|---|---|---|
-| glj_acq | 197,633, 19,620, 3 | 1,386 / 1,386 | – | – |
-| glj_agc | 27,521, 2,697, 6 | 1,222 / 1,222 | 27,419, 2,691, 6 | 1,173 / 1,173 |
-| glj_ctrl | 62,646, 9,051, 25 | 327 / 327 | 54,170, 7,761, 16 | 446 / 446 |
-| glj_freq | 125,204, 20,942, 39 | 929 / 978 | 115,578, 19,611, 35 | 1,010 / 1,010 |
-| glj_head | 8,873, 1,487, 1 | 1,554 / 1,404 | 8,873, 1,487, 1 | 1,554 / 1,495 |
-| glj_interp | 126,416, 13,539, 19 | 1,215 / 1,215 | 124,227, 13,451, 17 | 1,215 / 1,215 |
-| glj_jump | 27,888, 2,961, 0 | 1,918 / 1,976 | 27,899, 2,961, 0 | 1,981 / 1,981 |
-| glj_nco | 40,599, 3,608, 2 | 1,287 / 1,287 | 40,336, 3,598, 2 | 1,287 / 1,287 |
-| glj_track | 10,433, 2,170, 12 | 1,616 / 1,616 | 10,438, 2,170, 12 | 1,616 / 1,616 |
+| glj_acq | 197,418, 19,620, 3 | 1,386 / 1,332 | – | – |
+| glj_agc | 27,420, 2,697, 6 | 1,183 / 1,183 | 27,461, 2,691, 6 | 1,178 / 1,178 |
+| glj_ctrl | 63,756, 9,127, 25 | 327 / 327 | 54,652, 7,841, 16 | 374 / 374 |
+| glj_freq | 125,351, 20,942, 39 | 955 / 978 | 114,880, 19,611, 35 | 1,010 / 1,010 |
+| glj_head | 8,873, 1,487, 1 | 1,554 / 1,467 | 8,873, 1,487, 1 | 1,554 / 1,552 |
+| glj_interp | 126,256, 13,540, 19 | 1,215 / 1,215 | 124,446, 13,452, 17 | 1,215 / 1,215 |
+| glj_jump | 27,888, 2,961, 0 | 1,918 / 1,976 | 27,919, 2,961, 0 | 1,975 / 1,975 |
+| glj_nco | 40,351, 3,608, 2 | 1,287 / 1,287 | 40,336, 3,598, 2 | 1,287 / 1,287 |
+| glj_track | 10,433, 2,170, 12 | 1,616 / 1,616 | 10,440, 2,170, 12 | 1,616 / 1,616 |
 
 The rows leave out the jump arbiter `glj_jump_arb` and the logic of
 `glj_top` itself, 329 cells and 2 flops in the default build and 9 cells and
