@@ -1045,8 +1045,8 @@ accepted miss that is met again is reported for removal.
 
 The figures below come from every test of ``make test`` on seed 1, as
 ``make coverage`` reported them in a run of ``bash .ci/run`` on a clean
-clone of the RTL as it stands. The design reaches 4,602 of 4,631 lines and
-899 of 910 branches, and every cover point of the test plan is hit.
+clone of the RTL as it stands. The design reaches 4,618 of 4,647 lines and
+903 of 914 branches, and every cover point of the test plan is hit.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -1074,7 +1074,7 @@ clone of the RTL as it stands. The design reaches 4,602 of 4,631 lines and
      - 100.0%
    * - interp
      - 99.0%
-     - 98.3%
+     - 98.4%
    * - macros
      - 100.0%
      - 100.0%
