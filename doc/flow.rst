@@ -395,8 +395,8 @@ table.
    * - Run
      - Result
    * - ``make xstart-netlist-acq0_fll0``
-     - Passes on the netlist of section 5.3 (compile 44 s at 4.3 GB, run
-       70 s at 1.6 GB)
+     - Passes on the netlist of section 5.3 (compile 38 s at 4.3 GB, run
+       65 s at 1.6 GB)
    * - ``make xstart-netlist-default``
      - Passes on the netlist of section 5.3 (compile 62 s at 6.5 GB, run
        95 s at 2.4 GB)
@@ -407,7 +407,7 @@ table.
    * - ``make gls-acq0_fll0``
      - ``full_load`` passes on the netlist of section 5.3 (267,879 clocks,
        64 track and 64 event records, 443 gain words, blocks built in
-       884 s, testbench build 76 s, run 84 s)
+       648 s, testbench build 101 s, run 91 s)
    * - ``make gls-default``
      - ``full_load`` passes on the netlist of section 5.3 (317,561 clocks,
        one acquisition, 76 track and 66 event records, 513 gain words,

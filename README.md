@@ -204,10 +204,10 @@ following table.
 | Clock at the slow corner, ACQ_EN=0 FLL_EN=0, after floorplan | 2.604 ns, no negative slack | +374 ps worst setup slack at WC, +990 ps at BC | `make synth-acq0_fll0` |
 | Hold after floorplan, ACQ_EN=0 FLL_EN=0, ideal clock, before hold repair | Reported only, hold is signed off on the layout | −18 ps at WC and BC | `make synth-acq0_fll0` |
 | Cells, ACQ_EN=0 FLL_EN=0 | | 409,016 cells, 53,812 flops, 89 macros | `make synth-acq0_fll0` |
-| Top-level test `full_load` on the synthesized netlist in Verilator, ACQ_EN=0 FLL_EN=0 | Passes against the model | Passes, 267,879 clocks, 64 track records, 64 event records and 443 gain words against the model (blocks built in 884 s, testbench build 76 s, run 84 s) | `make gls-acq0_fll0` |
+| Top-level test `full_load` on the synthesized netlist in Verilator, ACQ_EN=0 FLL_EN=0 | Passes against the model | Passes, 267,879 clocks, 64 track records, 64 event records and 443 gain words against the model (blocks built in 648 s, testbench build 101 s, run 91 s) | `make gls-acq0_fll0` |
 | Top-level test `full_load` on the synthesized netlist in Verilator, default build | Passes against the model | Passes, 317,561 clocks, one acquisition, 76 track records, 66 event records and 513 gain words against the model (blocks built in 995 s, testbench build 99 s, run 159 s) | `make gls-default` |
 | Synthesized netlist from unknown state through reset in Icarus, default build | Every control output known | Passes (compile 62 s at 6.5 GB, run 95 s at 2.4 GB) | `make xstart-netlist-default` |
-| Synthesized netlist from unknown state through reset in Icarus, ACQ_EN=0 FLL_EN=0 | Every control output known | Passes (compile 44 s at 4.3 GB, run 70 s at 1.6 GB) | `make xstart-netlist-acq0_fll0` |
+| Synthesized netlist from unknown state through reset in Icarus, ACQ_EN=0 FLL_EN=0 | Every control output known | Passes (compile 38 s at 4.3 GB, run 65 s at 1.6 GB) | `make xstart-netlist-acq0_fll0` |
 
 ### Synthesis
 
