@@ -1274,18 +1274,17 @@ and the FLL drift R and correction C (section 7.4). An update that clamps one
 of them marks the segment from whose first chip it takes effect: segment j + 2
 for an update from segment j, the first segment of interval k + 2 for a track
 FLL update from interval k. A term that lands exactly on its limit is not
-clamped. No FLL update is made from segment k + 1 (section 5.5). A mark made
-in pull-in is kept on every later segment of pull-in and on the first segment
-of track, so the run's first track record carries it.
+clamped. A mark made in pull-in is kept on every later segment of pull-in
+and on the first segment of track, so the run's first track record carries
+it.
 
-The run-clamp bit of a lock-lost or stopped event reports every clamp of the
-run that ended, also one that no track record carries: it is set when an
-update of the run that clamped I, r, R or C was applied before the event was
+The run-clamp bit of a lock-lost or stopped event is set when an update of
+the run that ended clamped I, r, R or C and was applied before the event was
 decided, whether or not a track record carried its mark. An update is
-applied on the last chip before the segment it marks, so the update from
-segment j - 1 is applied before the report of segment j reaches the lock
-decision, and a lock-lost event covers every update made before its deciding
-segment. A stopped event covers the updates applied before the clock of the
+applied on the last chip before the segment it marks. The update from
+segment j - 1 is therefore applied before the report of segment j reaches
+the lock decision, and a lock-lost event covers every update made before its
+deciding segment. A stopped event covers the updates applied before the clock of the
 STOP. An update that a sample still in the block applies after the event
 belongs to results dropped by their generation (section 5.4). The bit is
 zero in the other events.
