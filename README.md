@@ -169,8 +169,10 @@ reset value in it against the register package and the interface tables.
 
 The use-case figures are from seed 1 on the reset DLL gains (DLL_KP 2,048,
 DLL_KI 32,768), and those of `make uc3_long` from seed 2. Use cases 1 to 4,
-the corners, the comparison of `make acq_mc` with the RTL trials and the
-coverage were run on the RTL as it stands. The figures are given in the
+the corners and the coverage were run on the RTL as it stands. `make
+uc3_long` and `make acq_mc` were run on an earlier revision whose sample,
+loop and acquisition paths are those of the current RTL, and its records
+differ only in the run-clamp bit of the lock-lost and stopped events. The figures are given in the
 following table.
 
 | Figure | Requirement | Measured | Make target |
