@@ -143,11 +143,15 @@ module tb_acq
   int                     raw_i               [     CAPTURE];
   int                     raw_q               [     CAPTURE];
   int unsigned            s0_seen;
+  int unsigned            last_index;
   longint                 accept_cycle;
   longint                 first_capture_cycle;
   longint                 last_capture_cycle;
   longint                 last_target_cycle;
   bit                     gain_expected;
+  bit                     gap_opened;
+  longint                 gap_start;
+  int unsigned            gap_index;
 
   glj_acq_result_t        results             [           $];
   longint                 result_cycles       [           $];
@@ -169,6 +173,22 @@ module tb_acq
   // clocks after the command, as the input pipeline does after a start
   function automatic bit target_open();
     return (spec.lead_in < 0) || (capturing && (cycle >= accept_cycle + spec.lead_in));
+  endfunction
+
+  // A gap keeps the channel off the tap for exactly spec.gap clocks, and the
+  // sample that closes it is always sent
+  function automatic bit in_gap();
+    return gap_opened && (cycle < gap_start + longint'(spec.gap));
+  endfunction
+
+  function automatic bit gap_end();
+    return gap_opened && (cycle == gap_start + longint'(spec.gap));
+  endfunction
+
+  function automatic void open_gap(longint start);
+    gap_opened = 1'b1;
+    gap_start  = start;
+    gap_index  = chan_index[spec.ch];
   endfunction
 
   function automatic int clip(real value);
@@ -218,7 +238,8 @@ module tb_acq
     sample = junk[$bits(glj_nco_out_t)-1:0];
     sample.valid = 1'b0;
     roll = $urandom_range(99);
-    if ((spec != null) && target_enabled && target_open() && (roll < spec.density)) begin
+    if ((spec != null) && target_enabled && target_open() && !in_gap() &&
+        ((roll < spec.density) || gap_end())) begin
       ch = spec.ch;
       pilot_sample(chan_index[ch], value_i, value_q);
       sample.valid        = 1'b1;
@@ -289,11 +310,14 @@ module tb_acq
           raw_q[captured] = int'(tap.acq_sample.q);
           captured++;
           last_capture_cycle = cycle;
+          last_index = tap.sb.index;
+          if (captured == spec.gap_after) open_gap(cycle);
         end
       end
       if (cmd_valid && cmd_ready) begin
         capturing    = 1'b1;
         accept_cycle = cycle;
+        if ((spec != null) && (spec.gap_after == 0)) open_gap(accept_cycle + TAP_DELAY - 1);
       end
       if (result_valid) begin
         results.push_back(result);
@@ -464,16 +488,27 @@ module tb_acq
 
   // The quiet count starts on the command's port clock, at the tap
   // TAP_DELAY - 1 clocks after the command, or at the last captured sample
+  function automatic longint quiet_start();
+    longint start;
+    start = accept_cycle + TAP_DELAY - 1;
+    if ((captured != 0) && (last_capture_cycle > start)) start = last_capture_cycle;
+    return start;
+  endfunction
+
+  function automatic string quiet_origin();
+    return (captured == 0) ? "the command" : $sformatf("sample index %0d", last_index);
+  endfunction
+
   task automatic check_abort(SearchSpec s);
     glj_acq_result_t actual;
     longint count_start;
     longint quiet;
     longint latest;
     longint h0;
+    longint report_delay;
     actual = results.pop_front();
-    count_start = accept_cycle + TAP_DELAY - 1;
-    if ((captured != 0) && (last_capture_cycle > count_start)) count_start = last_capture_cycle;
-    quiet  = result_cycles.pop_front() - count_start;
+    count_start = quiet_start();
+    quiet = result_cycles.pop_front() - count_start;
     latest = s.timeout;
     if ((captured != 0) && (first_capture_cycle + H0_CLOCKS - count_start > latest)) begin
       latest = first_capture_cycle + H0_CLOCKS - count_start;
@@ -501,6 +536,20 @@ module tb_acq
                quiet,
                s.timeout
                ));
+
+    // Exact abort clock. The result comes one clock after the abort without
+    // a sample and two with one, unless the h0 wait holds it back.
+    report_delay = (captured == 0) ? 1 : 2;
+    if ((captured == 0) || (count_start + s.timeout + 2 > first_capture_cycle + H0_CLOCKS)) begin
+      test.check(quiet - report_delay == s.timeout, $sformatf(
+                 "%s: channel %0d aborted on quiet clock %0d after %s, expected %0d",
+                 s.label,
+                 s.ch,
+                 quiet - report_delay,
+                 quiet_origin(),
+                 s.timeout
+                 ));
+    end
     $display("%s: aborted after %0d samples, %0d quiet clocks, s0 %0d h0 %0d", s.label, captured,
              quiet, actual.s0, actual.h0);
     aborts_checked++;
@@ -542,6 +591,7 @@ module tb_acq
     capturing      = 1'b0;
     captured       = 0;
     gain_expected  = 1'b0;
+    gap_opened     = 1'b0;
     buffer_words.delete();
     buffer_addrs.delete();
     finals.delete();
@@ -586,10 +636,22 @@ module tb_acq
       return;
     end
 
-    deadline = cycle + 50 * CAPTURE + longint'(s.batches()) * ACQ_BATCH_CLOCKS + 1000;
+    deadline = cycle + 50 * CAPTURE + longint'(s.batches()) * ACQ_BATCH_CLOCKS + longint'(s.gap) +
+        1000;
     while ((results.size() == 0) && (cycle < deadline)) wait_clocks(1);
     if (results.size() == 0) begin
-      test.fail({s.label, ": no result"});
+      test.fail($sformatf(
+                "%s: no result on channel %0d, %0d clocks after %s, timeout %0d",
+                s.label,
+                s.ch,
+                cycle - quiet_start(),
+                quiet_origin(),
+                s.timeout
+                ));
+
+      // A STOP frees the unit for the searches that follow
+      issue_stop(s);
+      spec = null;
       return;
     end
     wait_clocks(2);
@@ -598,6 +660,17 @@ module tb_acq
     if (s.stop_after >= 0 && captured < CAPTURE) begin
       check_abort(s);
     end else begin
+      if (gap_opened) begin
+        test.check(!results[0].aborted, $sformatf(
+                   "%s: ch %0d aborted on quiet clock %0d of %0d before index %0d, timeout %0d",
+                   s.label,
+                   s.ch,
+                   result_cycles[0] - gap_start - ((s.gap_after == 0) ? 1 : 2),
+                   s.gap,
+                   gap_index,
+                   s.timeout
+                   ));
+      end
       check_result(s, command);
     end
     if (s.need_gain) begin
@@ -843,6 +916,74 @@ module tb_acq
     plan.push_back(s);
   endfunction
 
+  function automatic void plan_timeout_range();
+    AcqCode code;
+    SearchSpec s;
+    int unsigned gaps[3] = '{32'h1_0000, 32'h1_0001, 32'h2_0001};
+    code = primitive_code(8, 255);
+
+    // Largest limit, the reset value
+    s = pilot_search("timeout FFFF no sample", code, 50);
+    s.stop_after = 0;
+    s.timeout = 'hFFFF;
+    plan.push_back(s);
+
+    s = pilot_search("timeout FFFF channel stops", code, 50);
+    s.stop_after = 3000;
+    s.stray = 20;
+    s.timeout = 'hFFFF;
+    plan.push_back(s);
+
+    // Three samples sent before the command, then nothing
+    s = pilot_search("timeout FFFF samples before the command", code, 50);
+    s.density = 100;
+    s.lead_in = 10;
+    s.stop_after = 3;
+    s.timeout = 'hFFFF;
+    plan.push_back(s);
+
+    s = pilot_search("timeout FFFF gap 65534", code, 50);
+    s.gap_after = $urandom_range(1, CAPTURE - 1);
+    s.gap = 'hFFFF - 1;
+    s.timeout = 'hFFFF;
+    plan.push_back(s);
+
+    // First sample sent on the 65,535th clock from the command
+    s = pilot_search("timeout FFFF first sample late", code, 50);
+    s.gap_after = 0;
+    s.gap = 'hFFFF - 1;
+    s.timeout = 'hFFFF;
+    plan.push_back(s);
+
+    // One below
+    s = pilot_search("timeout FFFE channel stops", code, 50);
+    s.stop_after = 5000;
+    s.timeout = 'hFFFE;
+    plan.push_back(s);
+
+    s = pilot_search("timeout FFFE gap 65533", code, 50);
+    s.gap_after = $urandom_range(1, CAPTURE - 1);
+    s.gap = 'hFFFE - 1;
+    s.timeout = 'hFFFE;
+    plan.push_back(s);
+
+    // No limit, across one and two turns of a 16-bit count
+    foreach (gaps[index]) begin
+      s = pilot_search($sformatf("timeout 0 gap %0d", gaps[index]), code, 50);
+      s.gap_after = $urandom_range(1, CAPTURE - 1);
+      s.gap = gaps[index];
+      s.timeout = 0;
+      s.contention = (index == 2);
+      plan.push_back(s);
+    end
+
+    s = pilot_search("timeout 0 first sample late", code, 50);
+    s.gap_after = 0;
+    s.gap = 'h1_0000;
+    s.timeout = 0;
+    plan.push_back(s);
+  endfunction
+
   function automatic void plan_stop();
     AcqCode code;
     SearchSpec s;
@@ -941,17 +1082,19 @@ module tb_acq
         plan_stop();
         plan_gain();
       end
-      "acq_budget": plan_budget();
-      "basic":      plan_basic();
-      "p127":       plan_p127();
-      "wrap":       plan_wrap();
-      "w1":         plan_w1();
-      "random":     plan_random();
-      "long":       plan_long();
-      "timeout":    plan_timeout();
-      "stop":       plan_stop();
-      "gain":       plan_gain();
-      default:      test.fail({"unknown scenario ", scenario});
+      "acq_budget":        plan_budget();
+      "acq_timeout_range": plan_timeout_range();
+      "basic":             plan_basic();
+      "p127":              plan_p127();
+      "wrap":              plan_wrap();
+      "w1":                plan_w1();
+      "random":            plan_random();
+      "long":              plan_long();
+      "timeout":           plan_timeout();
+      "timeout_range":     plan_timeout_range();
+      "stop":              plan_stop();
+      "gain":              plan_gain();
+      default:             test.fail({"unknown scenario ", scenario});
     endcase
 
     // One call site keeps the search task from being expanded per search
