@@ -96,3 +96,15 @@ freq_lock_macros_TOP := tb_freq_lock
 freq_lock_macros_FILES := $(FREQ_FILES) dv/unit/freq/tb_freq_lock.sv
 freq_lock_macros_FLAGS := -GNUM_CHANNELS=32 -DGLJ_MACROS -f rtl/macros/macros.f
 freq_lock_macros_SEED := 64
+
+# Finaliser FLL error and lock flag at the rounding edges of F_N
+TESTS += freq_finalise freq_finalise_fll_off
+
+freq_finalise_TOP := tb_finalise
+freq_finalise_FILES := $(FREQ_FILES) dv/unit/freq/tb_finalise.sv
+freq_finalise_SEED := 66
+
+freq_finalise_fll_off_TOP := tb_finalise
+freq_finalise_fll_off_FILES := $(FREQ_FILES) dv/unit/freq/tb_finalise.sv
+freq_finalise_fll_off_FLAGS := -GNUM_CHANNELS=8 -GFLL_EN=0
+freq_finalise_fll_off_SEED := 67
