@@ -27,6 +27,8 @@ class glj_top_acq_tests extends glj_top_ctrl_tests;
   localparam int unsigned ABORT_TIMEOUT = 2000;
   localparam int unsigned ABORT_SETTLE = 1000;
   localparam int unsigned ABORT_WINDOW = 64;
+  localparam int unsigned LONGEST_TIMEOUT = 32'h0000_FFFF;
+  localparam int unsigned UNLIMITED_HOLDS[2] = '{65537, 131074};
 
   // S_A expected for each channel's latest START_ACQ
   int unsigned search_origin[MAX_CHANNELS];
@@ -849,13 +851,241 @@ class glj_top_acq_tests extends glj_top_ctrl_tests;
   endtask
 
   // ==========================================================================
+  // acq_timeout_max
+  // ==========================================================================
+
+  // Input held after the channel's last transfer, so that its next transfer
+  // comes exactly spacing clocks later and on its own
+  task hold_channel(int ch, int unsigned spacing, bit resume, string what,
+                    output longint unsigned last, output int unsigned index);
+    longint unsigned deadline;
+    env.pause_input(0);
+    last  = env.accept_cycles[ch][$];
+    index = env.block_index(ch);
+
+    // An injected sample is transferred on the clock after inject_at
+    env.inject_channel = ch;
+    env.inject_at = last + longint'(spacing) - 1;
+    deadline = env.inject_at + 100;
+    while (env.block_index(ch) == index && env.cycles < deadline) env.wait_cycles(1);
+    if (env.block_index(ch) == index || env.accept_cycles[ch][$] != last + longint'(spacing)) begin
+      error($sformatf(
+            "%s: ch %0d sample %0d sent %0d clocks after the one before, not %0d",
+            what,
+            ch,
+            index,
+            env.accept_cycles[ch][$] - last,
+            spacing
+            ));
+    end
+    if (resume) env.resume_input();
+  endtask
+
+  // A sample index past S0 and within the capture
+  function bit inside_capture(glj_top_record rec, int unsigned index);
+    return index - rec.acq.capture_index - 1 < 32'(CAPTURE_SAMPLES - 1);
+  endfunction
+
+  // Acquisition causes of the only attempt of a run
+  function int unsigned outcome_causes(glj_top_record rec);
+    if (rec.acq.aborted) return cause(IRQ_CAPTURE_ABORTED) | cause(IRQ_ACQ_FAILED);
+    if (rec.acq.detected) return cause(IRQ_ACQ_DONE);
+    return cause(IRQ_ACQ_FAILED);
+  endfunction
+
+  // START_ACQ with the channel sending on every clock but for one hold
+  // halfway through the capture. Two transfers spacing clocks apart leave
+  // spacing - 1 clocks without one, so the capture is aborted exactly when
+  // spacing exceeds ACQ_TIMEOUT.
+  task long_hold_run(int ch, int unsigned spacing, int unsigned timeout, bit resume, string what,
+                     output bit done);
+    glj_top_record rec;
+    glj_apb_req stop;
+    int from;
+    int position;
+    int unsigned matched;
+    int unsigned origin;
+    int unsigned index;
+    longint unsigned last;
+    longint unsigned shown;
+    done = 0;
+    from = env.rec_log[ch].size();
+    matched = env.sb.acq_matched;
+    search_start(ch, real'(SHORT_OFFSET) + 1.75, 1);
+    while (env.block_index(ch) - search_origin[ch] < CAPTURE_SAMPLES / 2) env.wait_cycles(10);
+    hold_channel(ch, spacing, resume, what, last, index);
+    next_search(ch, from, SHORT_BUDGET, what, rec, position);
+    if (rec == null) return;
+    done = 1;
+
+    // Position of the hold in the capture
+    origin = origin_before(ch, position);
+    shown = env.rec_log[ch][position].cycle;
+    $display("%s: ch %0d S_A %0d, %s, sample %0d %0d clocks after clock %0d, record on clock %0d",
+             what, ch, origin, rec.describe(), index, spacing, last, shown);
+    if (!inside_capture(rec, index)) begin
+      error($sformatf(
+            "%s: ch %0d capture from S0 %0d does not span the hold before sample %0d",
+            what,
+            ch,
+            rec.acq.capture_index,
+            index
+            ));
+    end
+
+    // Outcome against the limit
+    if (spacing <= timeout) begin
+      check_full_capture(ch, rec, position, env.block_index(ch), what);
+    end else begin
+      if (!rec.acq.aborted) error($sformatf("%s: ch %0d %s not aborted", what, ch, rec.describe()));
+      if (shown < last + longint'(timeout)) begin
+        error($sformatf(
+              "%s: ch %0d capture aborted %0d clocks after the last sample, ACQ_TIMEOUT %0d",
+              what,
+              ch,
+              shown - last,
+              timeout
+              ));
+      end
+      if (rec.acq.half_chip != (rec.acq.capture_index - origin) % (2 * cfg[ch].period)) begin
+        error($sformatf(
+              "%s: ch %0d h0 %0d for S0 %0d and S_A %0d",
+              what,
+              ch,
+              rec.acq.half_chip,
+              rec.acq.capture_index,
+              origin
+              ));
+      end
+      check_state(ch, ST_LOST, what);
+    end
+    if (env.sb.acq_matched != matched + 1) begin
+      error($sformatf("%s: ch %0d record not matched against the model", what, ch));
+    end
+    check_acq_irq(outcome_causes(rec), what);
+    stop_now(ch, stop);
+    env.wait_cycles(200);
+    env.resume_input();
+  endtask
+
+  // The longest limit, at its reset value and written after another value.
+  // The capture survives a hold of 65,534 clocks without a transfer and is
+  // aborted by one of 65,535. The aborted channel stays silent after the
+  // hold on the reset value and sends again on the written one.
+  task acq_timeout_max();
+    int ch;
+    int unsigned value;
+    bit done;
+    string what;
+    ch = TIMEOUT_CHANNEL % num_channels;
+    search_setup(0);
+    search_channel(ch, 8, SHORT_PERIOD, SHORT_OFFSET, SHORT_WINDOW);
+    env.order(ORDER_ROUND_ROBIN, 32'd1 << ch, 1.0);
+    env.wait_cycles(300);
+    for (int pass = 0; pass < 2; pass++) begin
+      what = pass == 0 ? "acq_timeout_max, reset value" : "acq_timeout_max, written";
+      if (pass == 1) begin
+        env.write(REG_ACQ_TIMEOUT, 0);
+        env.write(REG_ACQ_TIMEOUT, LONGEST_TIMEOUT);
+      end
+      env.read(REG_ACQ_TIMEOUT, value);
+      if (value != LONGEST_TIMEOUT) error($sformatf("%s: ACQ_TIMEOUT reads 0x%08x", what, value));
+      long_hold_run(ch, LONGEST_TIMEOUT, LONGEST_TIMEOUT, 1, $sformatf(
+                    "%s, %0d clocks apart", what, LONGEST_TIMEOUT), done);
+      if (!done) return;
+      long_hold_run(ch, LONGEST_TIMEOUT + 1, LONGEST_TIMEOUT, pass == 1, $sformatf(
+                    "%s, %0d clocks apart", what, LONGEST_TIMEOUT + 1), done);
+      if (!done) return;
+    end
+    drain();
+    check_dropped();
+    $display("acq_timeout_max: %0d acquisition records matched", env.sb.acq_matched);
+  endtask
+
+  // ==========================================================================
+  // acq_timeout_none
+  // ==========================================================================
+
+  // No limit: two holds in one capture, past the wrap of a 16-bit and of a
+  // 17-bit count of clocks without a transfer, and the capture completes
+  // with the samples sent after them
+  task acq_timeout_none();
+    int ch;
+    int from;
+    int position;
+    int unsigned matched;
+    int unsigned index[2];
+    longint unsigned last[2];
+    longint unsigned shown;
+    glj_top_record rec;
+    glj_apb_req stop;
+    string what;
+    what = "acq_timeout_none";
+    ch = TIMEOUT_CHANNEL % num_channels;
+    search_setup(0);
+    search_channel(ch, 8, SHORT_PERIOD, SHORT_OFFSET, SHORT_WINDOW);
+    env.order(ORDER_ROUND_ROBIN, 32'd1 << ch, 1.0);
+    env.wait_cycles(300);
+    env.write(REG_ACQ_TIMEOUT, 0);
+
+    // Holds a quarter and half-way through the capture
+    from = env.rec_log[ch].size();
+    matched = env.sb.acq_matched;
+    search_start(ch, real'(SHORT_OFFSET) + 1.75, 1);
+    foreach (UNLIMITED_HOLDS[k]) begin
+      while (env.block_index(ch) - search_origin[ch] < (k + 1) * CAPTURE_SAMPLES / 4) begin
+        env.wait_cycles(10);
+      end
+      hold_channel(ch, UNLIMITED_HOLDS[k], 1, $sformatf(
+                   "%s, %0d clocks apart", what, UNLIMITED_HOLDS[k]), last[k], index[k]);
+    end
+    next_search(ch, from, SHORT_BUDGET, what, rec, position);
+    if (rec == null) return;
+
+    // Complete capture over both holds
+    shown = env.rec_log[ch][position].cycle;
+    check_full_capture(ch, rec, position, env.block_index(ch), what);
+    foreach (index[k]) begin
+      if (!inside_capture(rec, index[k])) begin
+        error($sformatf(
+              "%s: ch %0d capture from S0 %0d does not span the hold before sample %0d",
+              what,
+              ch,
+              rec.acq.capture_index,
+              index[k]
+              ));
+      end
+    end
+    if (shown <= last[1] + longint'(UNLIMITED_HOLDS[1])) begin
+      error($sformatf(
+            "%s: ch %0d record on clock %0d, before sample %0d on clock %0d",
+            what,
+            ch,
+            shown,
+            index[1],
+            last[1] + longint'(UNLIMITED_HOLDS[1])
+            ));
+    end
+    if (env.sb.acq_matched != matched + 1) begin
+      error($sformatf("%s: ch %0d record not matched against the model", what, ch));
+    end
+    check_acq_irq(outcome_causes(rec), what);
+    stop_now(ch, stop);
+    env.wait_cycles(200);
+    drain();
+    check_dropped();
+    $display("%s: %0d acquisition records matched", what, env.sb.acq_matched);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
   virtual task run(string name);
     case (name)
       "acq_one", "acq_wrap", "acq_short", "acq_traffic", "acq_capture_stop", "acq_agc_step",
-          "acq_all", "acq_retry", "acq_timeout_short", "acq_abort_h0": begin
+          "acq_all", "acq_retry", "acq_timeout_short", "acq_abort_h0", "acq_timeout_max",
+          "acq_timeout_none": begin
         if (!polys.load(POLY_FILE)) begin
           error($sformatf("cannot read %s", POLY_FILE));
           return;
@@ -876,6 +1106,8 @@ class glj_top_acq_tests extends glj_top_ctrl_tests;
       "acq_all": acq_all();
       "acq_timeout_short": acq_timeout_short();
       "acq_abort_h0": acq_abort_h0();
+      "acq_timeout_max": acq_timeout_max();
+      "acq_timeout_none": acq_timeout_none();
       default: acq_retry();
     endcase
   endtask

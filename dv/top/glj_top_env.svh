@@ -402,6 +402,7 @@ class glj_top_env;
     end
     if (req.write) begin
       exp_error = model.apb_write(req.addr, req.data, req.strb);
+      if (!exp_error) sb.loop_write(req.addr, req.data);
       command   = req.data & strobe_mask(req.strb);
       if (!req.error && req.addr >= BANK_BASE
           && (req.addr - BANK_BASE) % BANK_STRIDE == CH_COMMAND && command == CMD_STOP) begin
@@ -697,6 +698,7 @@ class glj_top_env;
 
   function void report(string reason);
     sb.latency_report(name);
+    sb.lock_flag_report(name);
     if (reason == "") $display("PASS %s", name);
     else
       $display(

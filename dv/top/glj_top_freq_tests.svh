@@ -1,6 +1,6 @@
 // ============================================================================
 // glj_top_freq_tests.svh
-// Interval length, finalisation deadline and coherent residual
+// Interval length, finalisation deadline, coherent residual and FLL lock flag
 // ============================================================================
 
 class glj_top_freq_tests extends glj_top_load_tests;
@@ -72,6 +72,23 @@ class glj_top_freq_tests extends glj_top_load_tests;
   // Resolution of the coherent residual and of the record field, chips
   localparam real RHO_RESOLUTION = 1.0 / 1024.0;
   localparam real PHASE_FIELD_STEP = 1.0 / 65536.0;
+
+  // freq_lock_exact
+  localparam int FLAG_CHANNELS = 8;
+  localparam int FLAG_DEGREE = 10;
+  localparam int unsigned FLAG_INTERVAL = 150;
+  localparam int unsigned FLAG_LOCK_TRACK = 2;
+  localparam int unsigned FLAG_RECORDS = 2;
+  localparam int unsigned FLAG_LEAD = 400;
+  localparam int FLAG_NCO_SPAN = 100000;
+  localparam real FLAG_ECN0_DB = 50.0;
+  localparam int FLAG_RUNS = 2;
+  localparam int unsigned FLAG_THRESHOLD[FLAG_RUNS] = '{1, 2};
+  localparam longint unsigned FLAG_BUDGET = 2000000;
+
+  // Pilot offset from CH_NCO_FREQ in NCO units, around the rounding edges
+  // of F_N at 0.5, 1.5 and 2.5
+  localparam real FLAG_OFFSET[FLAG_CHANNELS] = '{0.0, 0.3, -0.3, 0.7, -0.7, 1.4, -1.4, 2.6};
 
   function new(glj_top_env test_env);
     super.new(test_env);
@@ -389,12 +406,127 @@ class glj_top_freq_tests extends glj_top_load_tests;
   endtask
 
   // ==========================================================================
+  // freq_lock_exact
+  // ==========================================================================
+
+  function int flag_channel(int k);
+    return (1 + 4 * k) % num_channels;
+  endfunction
+
+  // F_N and flag of every track record in the log
+  function void show_flags(int ch, real offset);
+    glj_top_record rec;
+    longint error_nco;
+    string text;
+    text = "";
+    foreach (env.rec_log[ch][k]) begin
+      if (kind_of(ch, k) != KIND_TRACK) continue;
+      rec = logged(ch, k);
+      error_nco = glj_top_scoreboard::nco_error(rec.freq, cfg[ch].nco_freq);
+      text = {text, $sformatf(" %0d/%0d", error_nco, rec.freq_lock)};
+    end
+    $display("freq_lock_exact: ch %0d offset %0.1f, F_N/flag%s", ch, offset, text);
+  endfunction
+
+  // Until every channel of the set has written count more track records
+  task wait_more_records(bit [MAX_CHANNELS-1:0] channels, int unsigned count,
+                         longint unsigned budget, string what);
+    int unsigned target[MAX_CHANNELS];
+    longint unsigned deadline;
+    bit done;
+    foreach (target[ch]) target[ch] = env.sb.track_per_ch[ch] + count;
+    deadline = env.cycles + budget;
+    done = 0;
+    while (!done && env.cycles < deadline) begin
+      if (env.sb.errors > 0 && !keep_going) return;
+      env.wait_cycles(1000);
+      done = 1;
+      foreach (target[ch]) if (channels[ch] && env.sb.track_per_ch[ch] < target[ch]) done = 0;
+    end
+    foreach (target[ch]) begin
+      if (channels[ch] && env.sb.track_per_ch[ch] < target[ch]) begin
+        error($sformatf(
+              "%s: ch %0d has %0d of %0d track records after %0d clocks",
+              what,
+              ch,
+              env.sb.track_per_ch[ch],
+              target[ch],
+              budget
+              ));
+      end
+    end
+  endtask
+
+  // Pilots a fraction of an NCO unit off CH_NCO_FREQ with the correction
+  // held at zero, one run per small threshold. The scoreboard compares every
+  // flag with the record's own F_N.
+  task freq_lock_exact();
+    bit [MAX_CHANNELS-1:0] mask;
+    glj_channel_config settings;
+    int ch;
+    int unsigned compared;
+    setup(FLAG_INTERVAL, FLAG_LOCK_TRACK);
+    if (fll_en) begin
+      env.write(REG_FLL_KP_PULLIN, 0);
+      env.write(REG_FLL_KI_PULLIN, 0);
+      env.write(REG_FLL_KP_TRACK, 0);
+      env.write(REG_FLL_KI_TRACK, 0);
+    end
+    env.log_records = 1;
+
+    mask = '0;
+    for (int k = 0; k < FLAG_CHANNELS; k++) begin
+      ch = flag_channel(k);
+      settings = directed(ch, FLAG_DEGREE, 0, 0.0, FLAG_ECN0_DB);
+      cfg[ch].nco_freq = int'($urandom_range(2 * FLAG_NCO_SPAN)) - FLAG_NCO_SPAN;
+      settings.carrier_hz =
+          (real'(cfg[ch].nco_freq) + FLAG_OFFSET[k]) * SAMPLE_RATE_HZ / TWO_POW_32;
+      channelizer.configure(ch, settings);
+      program_channel(ch);
+      mask[ch] = 1'b1;
+    end
+
+    // Threshold written with every channel idle
+    for (int run = 0; run < FLAG_RUNS; run++) begin
+      env.write(REG_FREQ_LOCK_THRESHOLD, FLAG_THRESHOLD[run]);
+      env.order(ORDER_ROUND_ROBIN, mask);
+      env.wait_cycles(200);
+      compared = env.sb.lock_flag_checked;
+      for (int k = 0; k < FLAG_CHANNELS; k++) start(flag_channel(k), FLAG_LEAD);
+      wait_more_records(mask, FLAG_RECORDS, FLAG_BUDGET, "freq_lock_exact");
+      for (int k = 0; k < FLAG_CHANNELS; k++) begin
+        env.write(bank(flag_channel(k), CH_COMMAND), CMD_STOP);
+      end
+      drain(SETTLE_CLOCKS);
+      if (env.sb.lock_flag_checked - compared < FLAG_CHANNELS * FLAG_RECORDS) begin
+        error($sformatf(
+              "freq_lock_exact: threshold %0d, %0d track records with the flag compared, expected %0d",
+              FLAG_THRESHOLD[run],
+              env.sb.lock_flag_checked - compared,
+              FLAG_CHANNELS * FLAG_RECORDS
+              ));
+      end
+    end
+    check_dropped();
+
+    for (int k = 0; k < FLAG_CHANNELS; k++) show_flags(flag_channel(k), FLAG_OFFSET[k]);
+    if (env.sb.lock_flag_set == 0 || env.sb.lock_flag_set == env.sb.lock_flag_checked) begin
+      error($sformatf(
+            "freq_lock_exact: %0d of %0d compared records with the flag set, both values needed",
+            env.sb.lock_flag_set,
+            env.sb.lock_flag_checked
+            ));
+    end
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
   virtual task run(string name);
     case (name)
-      "interval_n_live", "interval_n_zero", "fin_burst", "fin_burst_lost", "rho_precision": begin
+      "interval_n_live", "interval_n_zero", "fin_burst", "fin_burst_lost", "rho_precision",
+          "freq_lock_exact": begin
         if (!polys.load(POLY_FILE)) begin
           error($sformatf("cannot read %s", POLY_FILE));
           return;
@@ -410,6 +542,7 @@ class glj_top_freq_tests extends glj_top_load_tests;
       "interval_n_zero": interval_n_live(1);
       "fin_burst": fin_burst();
       "fin_burst_lost": fin_burst_lost();
+      "freq_lock_exact": freq_lock_exact();
       default: rho_precision();
     endcase
   endtask

@@ -174,6 +174,15 @@ class glj_top_scoreboard;
   int unsigned gain_late;
   int unsigned gain_replaced;
   int unsigned apply_checked;
+
+  // FLL lock flag compared exactly, set, and within 2 of the threshold
+  int unsigned lock_flag_checked;
+  int unsigned lock_flag_set;
+  int unsigned lock_flag_near;
+
+  // Generation of a run that saw an FLL gain or FREQ_LOCK_THRESHOLD
+  // change while it ran, -1 for none
+  int loop_write_gen[MAX_CHANNELS];
   real worst_freq;
   real worst_phase;
   real worst_mag;
@@ -243,6 +252,9 @@ class glj_top_scoreboard;
     clamp_open = 0;
     foreach (acq_per_ch[ch]) acq_per_ch[ch] = 0;
     acq_matched = 0;
+    lock_flag_checked = 0;
+    lock_flag_set = 0;
+    lock_flag_near = 0;
     foreach (latency_checked[k]) begin
       latency_checked[k] = 0;
       latency_skipped[k] = 0;
@@ -273,6 +285,7 @@ class glj_top_scoreboard;
       word_lates[ch].delete();
       stop_index[ch].delete();
       stop_clock[ch].delete();
+      loop_write_gen[ch] = -1;
     end
   endfunction
 
@@ -391,6 +404,87 @@ class glj_top_scoreboard;
     if (got.kind == KIND_ACQ) return {diff, compare_acq(exp, got)};
     if (got.kind == KIND_TRACK) return {diff, compare_track(exp, got)};
     return {diff, compare_event(exp, got)};
+  endfunction
+
+  // ==========================================================================
+  // FLL lock flag
+  // ==========================================================================
+
+  // F_N of a record whose correction C is zero, from the frequency field
+  // and CH_NCO_FREQ
+  static function longint nco_error(longint freq, int nco_freq);
+    logic [39:0] residual;
+    residual = 40'(freq - longint'(nco_freq) * 256);
+    return (longint'(signed'(residual)) + 128) >>> 8;
+  endfunction
+
+  // A running channel reads these registers at segments and intervals of
+  // its own choosing, so a run that saw one of them change is left out
+  function void loop_write(int unsigned addr, int unsigned data);
+    bit changed;
+    for (int ch = 0; ch < model.num_channels; ch++) begin
+      if (model.chan[ch].state == ST_IDLE || model.chan[ch].state == ST_LOST) continue;
+      case (addr)
+        REG_FLL_KP_PULLIN, REG_FLL_KI_PULLIN, REG_FLL_KP_TRACK, REG_FLL_KI_TRACK:
+        changed = model.fll_en && (data & MASK_HALF) != 0;
+        REG_FREQ_LOCK_THRESHOLD: changed = data != model.chan[ch].loop.freq_lock_threshold;
+        default: changed = 0;
+      endcase
+      if (changed) loop_write_gen[ch] = int'(model.chan[ch].gen);
+    end
+  endfunction
+
+  // Without the FLL, or with all four gains zero from the start of the run,
+  // C stays zero
+  function bit correction_zero(int ch);
+    loop_cfg_t loop;
+    loop = model.chan[ch].loop;
+    if (!model.fll_en) return 1;
+    return loop.fll_kp_pullin == 0 && loop.fll_ki_pullin == 0 && loop.fll_kp_track == 0
+        && loop.fll_ki_track == 0;
+  endfunction
+
+  // Flag against |F_N| < FREQ_LOCK_THRESHOLD for records of the model's
+  // current run. Records of an ended run are left out, because the run's
+  // settings are no longer held.
+  function void check_lock_flag(glj_top_record got);
+    int ch;
+    longint error_nco;
+    longint magnitude;
+    longint threshold;
+    bit expected;
+    ch = got.ch;
+    if (got.gen != int'(model.chan[ch].gen)) return;
+    if (loop_write_gen[ch] >= 0 && loop_write_gen[ch] != int'(model.chan[ch].gen)) begin
+      loop_write_gen[ch] = -1;
+    end
+    if (loop_write_gen[ch] == got.gen || !correction_zero(ch)) return;
+
+    error_nco = nco_error(got.freq, model.chan[ch].cfg.nco_freq);
+    magnitude = (error_nco < 0) ? -error_nco : error_nco;
+    threshold = longint'(model.chan[ch].loop.freq_lock_threshold);
+    expected = magnitude < threshold;
+    lock_flag_checked++;
+    if (expected) lock_flag_set++;
+    if (magnitude >= threshold - 2 && magnitude <= threshold + 2) lock_flag_near++;
+    if (got.freq_lock != expected) begin
+      fail($sformatf(
+           "ch %0d interval %0d: FLL lock flag expected %0d, seen %0d, F_N %0d with CH_NCO_FREQ %0d and FREQ_LOCK_THRESHOLD %0d in %s",
+           ch,
+           got.interval,
+           expected,
+           got.freq_lock,
+           error_nco,
+           model.chan[ch].cfg.nco_freq,
+           threshold,
+           got.describe()
+           ));
+    end
+  endfunction
+
+  function void lock_flag_report(string name);
+    $display("%s: FLL lock flag compared exactly in %0d track records, %0d set, %0d with |F_N| within 2 of the threshold",
+             name, lock_flag_checked, lock_flag_set, lock_flag_near);
   endfunction
 
   // ==========================================================================
@@ -564,6 +658,7 @@ class glj_top_scoreboard;
       fail($sformatf("record of channel %0d beyond the build", ch));
       return;
     end
+    if (got.kind == KIND_TRACK) check_lock_flag(got);
 
     // A start that the model could not decide is settled by the design's event
     if (got.kind == KIND_EVENT && (got.event_code == EV_STARTED

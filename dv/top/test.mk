@@ -27,7 +27,7 @@ $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(test))))
 
 # Acquisition against the model, default build
 ACQ_TESTS := acq_one acq_wrap acq_short acq_traffic acq_capture_stop acq_agc_step acq_all acq_retry \
-  acq_timeout_short acq_abort_h0
+  acq_timeout_short acq_abort_h0 acq_timeout_max acq_timeout_none
 
 $(foreach test,$(ACQ_TESTS),$(eval $(call top_test,$(test))))
 
@@ -108,6 +108,33 @@ top_fin_burst_lost_open_FILES := $(TOP_TB_FILES)
 top_fin_burst_lost_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
 top_fin_burst_lost_open_ARGS := +test=fin_burst_lost
 top_fin_burst_lost_open_SEED := 1
+
+# FLL lock flag at small thresholds with the correction at zero, both builds
+TESTS += top_freq_lock_exact top_freq_lock_exact_open
+top_freq_lock_exact_TOP := tb_top
+top_freq_lock_exact_FILES := $(TOP_TB_FILES)
+top_freq_lock_exact_ARGS := +test=freq_lock_exact +cycles=6000000
+top_freq_lock_exact_SEED := 1
+top_freq_lock_exact_TIMEOUT := 1800
+top_freq_lock_exact_open_TOP := tb_top
+top_freq_lock_exact_open_FILES := $(TOP_TB_FILES)
+top_freq_lock_exact_open_FLAGS := -GACQ_EN=0 -GFLL_EN=0
+top_freq_lock_exact_open_ARGS := +test=freq_lock_exact +cycles=6000000
+top_freq_lock_exact_open_SEED := 1
+top_freq_lock_exact_open_TIMEOUT := 1800
+
+# Both with the register file and SRAM models (GLJ_MACROS)
+TESTS += top_freq_lock_exact_macros top_acq_timeout_max_macros
+top_freq_lock_exact_macros_TOP := tb_top
+top_freq_lock_exact_macros_FILES := $(TOP_TB_FILES)
+top_freq_lock_exact_macros_FLAGS := -DGLJ_MACROS -f rtl/macros/macros.f
+top_freq_lock_exact_macros_ARGS := +test=freq_lock_exact +cycles=6000000
+top_freq_lock_exact_macros_SEED := 1
+top_freq_lock_exact_macros_TIMEOUT := 1800
+top_acq_timeout_max_macros_TOP := tb_top
+top_acq_timeout_max_macros_FILES := $(TOP_TB_FILES)
+top_acq_timeout_max_macros_FLAGS := -DGLJ_MACROS -f rtl/macros/macros.f
+top_acq_timeout_max_macros_ARGS := +test=acq_timeout_max
 
 # Saturation flags of records and of the AGC, default build
 SAT_TESTS := agc_integrator_sat rho_limit dll_clamp fn_limit
