@@ -487,7 +487,8 @@ edge. The tests are listed below.
        degree-25 code with P = 2^25 - 1 and the window across its end
      - Pass
    * - acq_control
-     - Timeout in mid-capture and with no sample, checking S0 and h0, a
+     - Timeout in mid-capture and with no sample, checking S0, h0 and the
+       clock of the abort, a
        sparse capture that does not time out, timeouts of 13 and 1 clocks
        with the channel's first sample 20 and 28 clocks after the command and
        then one a clock, a timeout of 13 with no sample, a timeout of 1 after
@@ -499,6 +500,14 @@ edge. The tests are listed below.
    * - acq_budget
      - W = 4,096 with P = 8,191 (32 batches) through the macro models, jump
        contention, samples at 95 % of the clocks
+     - Pass
+   * - acq_timeout_range
+     - Timeout 0xFFFF with no sample, with the channel stopping mid-capture
+       and with samples only before the command, each aborted on exactly the
+       65,535th quiet clock, and with a gap of 65,534 clocks and a first
+       sample on the 65,535th clock, neither aborted. Timeout 0xFFFE at its
+       own edge. Timeout 0 with gaps of 65,536, 65,537 and 131,073 clocks and
+       a first sample 65,536 clocks after the command, never aborted
      - Pass
 
 Mutants of the near rule, the replica's period wrap and the rounding were

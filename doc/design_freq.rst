@@ -847,3 +847,14 @@ The tests are listed below, with their results for the seeds in
    * - freq_lock_macros
      - As freq_lock with 32 channels on the register file models
      - Pass, 10,375 flags checked in track
+   * - freq_finalise
+     - Snapshots driven into ``glj_finalise`` with exact slope numerators,
+       N from 74 to 150 and random corrections, so that F_rec steps through
+       127, 128, -128, -129, 383, 384, -384, -385, the edges of the F_N limit
+       and the flag edges of thresholds 1, 2 and a random one. The FLL error,
+       its limit flag and the lock flag are compared exactly with
+       floor((F_rec + 2^7) / 2^8), F_rec taken from the record
+     - Pass, 2,771 intervals, 40 of 40 edges reached
+   * - freq_finalise_fll_off
+     - As freq_finalise with ``FLL_EN = 0`` and 8 channels, flags only
+     - Pass, 2,949 intervals, 40 of 40 edges reached

@@ -299,7 +299,8 @@ arithmetic.
        half a chip away.
    * - Frequency lock flag
      - Exact, unless the residual lies within T_N + B_k of
-       ``FREQ_LOCK_THRESHOLD`` (section 3.2)
+       ``FREQ_LOCK_THRESHOLD`` (section 3.2). Exact in every case against
+       the record's own frequency while C is zero, as given below.
    * - Saturation flag
      - Exact, checked while every input component of the interval stays
        below 16,384, and not compared when a loop term, F_N or the residual
@@ -350,6 +351,19 @@ The top-level tests of the bit clamp the DLL rate only. Reports of clamped
 FLL entries are checked in the glj_interp unit tests. A clamp report on the
 clock of a lock loss or a STOP, and a clamped run that is lost and
 re-acquired automatically, are checked in the glj_ctrl unit tests.
+
+While the correction C of a run is zero, the record's frequency field gives
+F_rec exactly, as the field minus ``CH_NCO_FREQ`` · 2^8 modulo 2^40. The
+scoreboard then forms F_N = floor((F_rec + 2^7) / 2^8) and compares the
+frequency lock flag with \|F_N\| < ``FREQ_LOCK_THRESHOLD`` in every track
+record, without a tolerance. C is taken as zero in the build with
+FLL_EN = 0 and in a run that started with all four FLL gains at zero. A run
+that sees a non-zero FLL gain or a new ``FREQ_LOCK_THRESHOLD`` written while
+it runs, and a record of a run that has already ended, are left out.
+``tb_top`` prints the number of records compared, how many had the flag set
+and how many had \|F_N\| within 2 of the threshold. With the FLL running,
+C is known only to within B_k, so the track FLL error is compared exactly
+only in the unit test ``freq_finalise``.
 
 The interval that ends on the segment that takes the channel to lost writes
 no record. No test makes a track record from an all-zero input, because the
@@ -502,7 +516,9 @@ intervals ending together.
 
 The tests below run in ``make test`` on seed 1. Every test uses
 ``INTERVAL_N`` = 4, ``LOCK_TRACK`` = 4, ``LOCK_MAX`` = 16 and
-``PULLIN_LIMIT`` = 64 unless it says otherwise.
+``PULLIN_LIMIT`` = 64 unless it says otherwise. A build marked
+``GLJ_MACROS`` maps the tables to the register file and SRAM models, as
+synthesis does, and the others keep the tables in flop arrays.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -746,6 +762,27 @@ The tests below run in ``make test`` on seed 1. Every test uses
        together. The second channel's input stops 1,000 clocks after the
        first channel's record, in mid-capture. Its record must be aborted
        with S0 taken and h0 = (S0 - S_A) mod 2P, as the model gives.
+   * - ``top_acq_timeout_max``
+     - default
+     - ``ACQ_CFG`` 0 and channel 28 as in ``top_acq_timeout_short``, with
+       ``ACQ_TIMEOUT`` first at its reset value 0xFFFF and then written 0 and
+       0xFFFF. For each, the channel's input is held half-way through a
+       capture so that two transfers are 65,535 clocks apart, which must not
+       abort the capture, and then 65,536 clocks apart, which must. The
+       aborted record must not come before 65,535 clocks after the last
+       transfer, its capture must span the hold, h0 must be
+       (S0 - S_A) mod 2P and the channel must be lost with the
+       capture-aborted and acquisition-failed causes. Every record must
+       match the model.
+   * - ``top_acq_timeout_none``
+     - default
+     - As ``top_acq_timeout_max`` with ``ACQ_TIMEOUT`` 0 and two holds in one
+       capture, of 65,537 and 131,074 clocks between transfers. The capture
+       must not be aborted, must span both holds and must take its last
+       samples after the second hold, and the record must match the model.
+   * - ``top_acq_timeout_max_macros``
+     - default, ``GLJ_MACROS``
+     - As ``top_acq_timeout_max``, with the register file and SRAM models
    * - ``top_pullin_limit``
      - default
      - Channels that cannot reach ``LOCK_TRACK`` in time (a strong pilot, a
@@ -862,6 +899,23 @@ The tests below run in ``make test`` on seed 1. Every test uses
        sign, in round robin to three track records each. Most channels sit
        at a prompt magnitude near 8 with rho of 1 to 2 chips. Every code
        phase must lie within 2^-10 + 2^-16 chip of the model's phi_rec.
+   * - ``top_freq_lock_exact``
+     - default
+     - ``INTERVAL_N`` = 150, ``LOCK_TRACK`` = 2 and every FLL gain zero, so
+       C stays zero. Eight channels with codes of degree 10 and noiseless
+       pilots 0, ±0.3, ±0.7, ±1.4 and 2.6 NCO units off a random
+       ``CH_NCO_FREQ``, in round robin. One run with
+       ``FREQ_LOCK_THRESHOLD`` = 1 and one with 2, each to two track records
+       per channel and ended by STOP. Every record's frequency lock flag is
+       compared exactly with its own F_N (section 3.1). Each run must
+       compare at least 16 records, and the flags compared must include both
+       values.
+   * - ``top_freq_lock_exact_open``
+     - ACQ_EN = 0, FLL_EN = 0
+     - As ``top_freq_lock_exact`` with the reset FLL gains
+   * - ``top_freq_lock_exact_macros``
+     - default, ``GLJ_MACROS``
+     - As ``top_freq_lock_exact``, with the register file and SRAM models
    * - ``top_agc_integrator_sat``
      - default
      - Channel 9 alone, one sample per clock, with a pilot whose block
@@ -1097,8 +1151,15 @@ clone of the RTL as it stands. The design reaches 4,618 of 4,647 lines and
 7. Planted faults
 =================
 
-The table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, each with its
-old text, its new text and the test that must catch it. ``make mutants``
+The table ``dv/mutants/mutants.tsv`` holds 32 one-line faults, each with its
+old text, its new text and the test that must catch it. Thirty were drawn
+at random from the RTL. Two were chosen outside the draw and are run against
+the macro-model tests named for them: m34 rounds F_N with 2^9 in place of
+2^7 (``top_freq_lock_exact_macros``), and m35 takes an ``ACQ_TIMEOUT`` of
+0xFFFF in place of zero as no limit (``top_acq_timeout_max_macros``). On m34,
+``top_freq_lock_exact``, ``top_freq_lock_exact_open``, ``freq_finalise`` and
+``freq_finalise_fll_off`` fail as well, and on m35 ``top_acq_timeout_max``,
+``top_acq_timeout_none`` and ``acq_timeout_range`` do. ``make mutants``
 applies every fault to its own copy of the tree and runs that test. A fault
 is killed when the test prints ``FAIL``, and a stop by the testbench's cycle
 watchdog counts as a kill. A build error, a wall-clock time-out or a test
@@ -1107,7 +1168,7 @@ that leaves no result does not.
 A row leaves the table only when its line is gone. Its identifier and reason
 are then kept in ``dv/mutants/removed.tsv``, and ``scripts/mutants_draw.sh
 --add`` draws the same number of rows from the lines changed since a given
-revision, so the table keeps 30. The move of the per-channel state into RAM
+revision, so the drawn part of the table keeps 30. The move of the per-channel state into RAM
 tables removed m02, m05 and m10 and added m31 to m33, all three on lines of
 ``glj_interp`` that the move changed.
 

@@ -320,10 +320,23 @@ the suite and are listed in `dv/known_failures.txt`.
   Reports of clamped FLL entries are checked in the glj_interp unit tests,
   and a clamp report on the clock of a lock loss or a STOP only in the
   glj_ctrl unit tests (verification, section 3.1).
+- The FLL lock flag of a track record is compared exactly with the
+  record's own F_N only while the FLL correction is zero, that is in the
+  build without FLL or with every FLL gain zero. With the FLL running, the
+  flag is compared only away from the threshold and the track FLL error
+  only through the record frequency's tolerance, so F_N and its rounding
+  are checked exactly in the unit tests `freq_finalise` and
+  `freq_finalise_fll_off` (verification, section 3.1).
+- The interface specification gives no bound on the time from a capture
+  abort to its acquisition record, so `top_acq_timeout_max` bounds the
+  record from below only. The abort clock itself is checked in the unit
+  test `acq_timeout_range`. A capture queued behind another and aborted
+  before its first sample is tested at the top level with `ACQ_TIMEOUT` 13
+  only.
 - Mutant m01 of `make mutants` is waived, because slang refuses the
   zero-length arrays of the mutated half-band, so eqy cannot read it
   (verification, section 7).
-- The draw of the 30 mutants gave no row to nco, track, the top level or the
+- The draw of the 30 random mutants gave no row to nco, track, the top level or the
   common cells (verification, section 7).
 - Icarus cannot parse the RTL, so `make xstart` runs the Yosys netlist of the
   RTL in Icarus (formal verification, section 7.1).
