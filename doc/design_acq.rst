@@ -505,9 +505,10 @@ edge. The tests are listed below.
      - Timeout 0xFFFF with no sample, with the channel stopping mid-capture
        and with samples only before the command, each aborted on exactly the
        65,535th quiet clock, and with a gap of 65,534 clocks and a first
-       sample on the 65,535th clock, neither aborted. Timeout 0xFFFE at its
+       sample after 65,534 quiet clocks from the command, neither aborted. Timeout 0xFFFE at its
        own edge. Timeout 0 with gaps of 65,536, 65,537 and 131,073 clocks and
-       a first sample 65,536 clocks after the command, never aborted
+       a first sample after 65,536 quiet clocks from the command, never
+       aborted
      - Pass
 
 Mutants of the near rule, the replica's period wrap and the rounding were

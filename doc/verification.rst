@@ -288,7 +288,8 @@ arithmetic.
      - Tolerance
    * - Frequency
      - T_N of section 3.2 (270 NCO units or 0.48 Hz for N = 4, 33.5 for
-       N = 32, 8.7 for N = 150)
+       N = 32, 8.7 for N = 150). While C is zero, also the rounding band of
+       the regression, as given below.
    * - Code phase
      - 1/512 chip on the circle of the period
    * - Mean prompt magnitude
@@ -360,10 +361,15 @@ record, without a tolerance. C is taken as zero in the build with
 FLL_EN = 0 and in a run that started with all four FLL gains at zero. A run
 that sees a non-zero FLL gain or a new ``FREQ_LOCK_THRESHOLD`` written while
 it runs, and a record of a run that has already ended, are left out.
-``tb_top`` prints the number of records compared, how many had the flag set
-and how many had \|F_N\| within 2 of the threshold. With the FLL running,
-C is known only to within B_k, so the track FLL error is compared exactly
-only in the unit test ``freq_finalise``.
+With C zero the phases of design and model are the same, so the record's
+F_rec must also lie within the band of section 7.5 of the specification
+around the model's F · 2^8, -1 - e < F_rec - F · 2^8 <= 1/2 + e with
+e = 2^-32 \|F · 2^8\|, widened by 0.001 for the double rounding of a
+40-bit value. ``tb_top`` prints the number of records compared, how many had
+the flag set, how many had \|F_N\| one below the threshold and at it, and
+the range of F_rec - F · 2^8. With the FLL running, C is known only to
+within B_k, so the track FLL error is compared exactly only in the unit test
+``freq_finalise``.
 
 The interval that ends on the segment that takes the channel to lost writes
 no record. No test makes a track record from an all-zero input, because the
@@ -903,13 +909,14 @@ synthesis does, and the others keep the tables in flop arrays.
      - default
      - ``INTERVAL_N`` = 150, ``LOCK_TRACK`` = 2 and every FLL gain zero, so
        C stays zero. Eight channels with codes of degree 10 and noiseless
-       pilots 0, ±0.3, ±0.7, ±1.4 and 2.6 NCO units off a random
-       ``CH_NCO_FREQ``, in round robin. One run with
-       ``FREQ_LOCK_THRESHOLD`` = 1 and one with 2, each to two track records
-       per channel and ended by STOP. Every record's frequency lock flag is
-       compared exactly with its own F_N (section 3.1). Each run must
-       compare at least 16 records, and the flags compared must include both
-       values.
+       pilots off a random ``CH_NCO_FREQ``, in round robin. Runs with
+       ``FREQ_LOCK_THRESHOLD`` = 1 and 2 use offsets of 0, ±0.3, ±0.7, ±1.4
+       and 2.6 NCO units, and a run with 64 uses ±63.2, ±63.8, ±63.45 and
+       ±63.55. Each run goes to two track records per channel and is ended
+       by STOP. Every record's frequency lock flag is compared exactly with
+       its own F_N, and its F_rec with the model's band (section 3.1). Each
+       run must compare at least 16 records, among them records with
+       \|F_N\| one below the threshold and at it.
    * - ``top_freq_lock_exact_open``
      - ACQ_EN = 0, FLL_EN = 0
      - As ``top_freq_lock_exact`` with the reset FLL gains

@@ -82,13 +82,19 @@ class glj_top_freq_tests extends glj_top_load_tests;
   localparam int unsigned FLAG_LEAD = 400;
   localparam int FLAG_NCO_SPAN = 100000;
   localparam real FLAG_ECN0_DB = 50.0;
-  localparam int FLAG_RUNS = 2;
-  localparam int unsigned FLAG_THRESHOLD[FLAG_RUNS] = '{1, 2};
+  localparam int FLAG_RUNS = 3;
+  localparam int unsigned FLAG_THRESHOLD[FLAG_RUNS] = '{1, 2, 64};
   localparam longint unsigned FLAG_BUDGET = 2000000;
 
-  // Pilot offset from CH_NCO_FREQ in NCO units, around the rounding edges
-  // of F_N at 0.5, 1.5 and 2.5
-  localparam real FLAG_OFFSET[FLAG_CHANNELS] = '{0.0, 0.3, -0.3, 0.7, -0.7, 1.4, -1.4, 2.6};
+  // Pilot offset from CH_NCO_FREQ in NCO units per run. Below a few units
+  // the phase moves about one angle step per interval, so F_N lands within
+  // about one unit of the offset. At 64 units it follows the offset to
+  // about 0.1 unit, on both sides of the edges of F_N at +-63.5.
+  localparam real FLAG_OFFSET[FLAG_RUNS][FLAG_CHANNELS] = '{
+      '{0.0, 0.3, -0.3, 0.7, -0.7, 1.4, -1.4, 2.6},
+      '{0.0, 0.3, -0.3, 0.7, -0.7, 1.4, -1.4, 2.6},
+      '{63.2, 63.8, -63.2, -63.8, 63.45, 63.55, -63.45, -63.55}
+  };
 
   function new(glj_top_env test_env);
     super.new(test_env);
@@ -413,19 +419,19 @@ class glj_top_freq_tests extends glj_top_load_tests;
     return (1 + 4 * k) % num_channels;
   endfunction
 
-  // F_N and flag of every track record in the log
-  function void show_flags(int ch, real offset);
+  // F_N and flag of the track records in the log from position from on
+  function void show_flags(int ch, int from, real offset);
     glj_top_record rec;
     longint error_nco;
     string text;
     text = "";
     foreach (env.rec_log[ch][k]) begin
-      if (kind_of(ch, k) != KIND_TRACK) continue;
+      if (k < from || kind_of(ch, k) != KIND_TRACK) continue;
       rec = logged(ch, k);
       error_nco = glj_top_scoreboard::nco_error(rec.freq, cfg[ch].nco_freq);
       text = {text, $sformatf(" %0d/%0d", error_nco, rec.freq_lock)};
     end
-    $display("freq_lock_exact: ch %0d offset %0.1f, F_N/flag%s", ch, offset, text);
+    $display("freq_lock_exact: ch %0d offset %0.2f, F_N/flag%s", ch, offset, text);
   endfunction
 
   // Until every channel of the set has written count more track records
@@ -457,14 +463,17 @@ class glj_top_freq_tests extends glj_top_load_tests;
     end
   endtask
 
-  // Pilots a fraction of an NCO unit off CH_NCO_FREQ with the correction
-  // held at zero, one run per small threshold. The scoreboard compares every
-  // flag with the record's own F_N.
+  // Pilots close to a threshold's edge off CH_NCO_FREQ with the correction
+  // held at zero, one run per threshold. The scoreboard compares every flag
+  // with the record's own F_N and every F_rec with the model's band.
   task freq_lock_exact();
     bit [MAX_CHANNELS-1:0] mask;
     glj_channel_config settings;
     int ch;
     int unsigned compared;
+    int unsigned below;
+    int unsigned at;
+    int from[MAX_CHANNELS];
     setup(FLAG_INTERVAL, FLAG_LOCK_TRACK);
     if (fll_en) begin
       env.write(REG_FLL_KP_PULLIN, 0);
@@ -475,23 +484,26 @@ class glj_top_freq_tests extends glj_top_load_tests;
     env.log_records = 1;
 
     mask = '0;
-    for (int k = 0; k < FLAG_CHANNELS; k++) begin
-      ch = flag_channel(k);
-      settings = directed(ch, FLAG_DEGREE, 0, 0.0, FLAG_ECN0_DB);
-      cfg[ch].nco_freq = int'($urandom_range(2 * FLAG_NCO_SPAN)) - FLAG_NCO_SPAN;
-      settings.carrier_hz =
-          (real'(cfg[ch].nco_freq) + FLAG_OFFSET[k]) * SAMPLE_RATE_HZ / TWO_POW_32;
-      channelizer.configure(ch, settings);
-      program_channel(ch);
-      mask[ch] = 1'b1;
-    end
+    for (int k = 0; k < FLAG_CHANNELS; k++) mask[flag_channel(k)] = 1'b1;
 
-    // Threshold written with every channel idle
+    // Pilots and threshold set with every channel idle
     for (int run = 0; run < FLAG_RUNS; run++) begin
+      for (int k = 0; k < FLAG_CHANNELS; k++) begin
+        ch = flag_channel(k);
+        settings = directed(ch, FLAG_DEGREE, 0, 0.0, FLAG_ECN0_DB);
+        cfg[ch].nco_freq = int'($urandom_range(2 * FLAG_NCO_SPAN)) - FLAG_NCO_SPAN;
+        settings.carrier_hz =
+            (real'(cfg[ch].nco_freq) + FLAG_OFFSET[run][k]) * SAMPLE_RATE_HZ / TWO_POW_32;
+        channelizer.configure(ch, settings);
+        program_channel(ch);
+        from[ch] = env.rec_log[ch].size();
+      end
       env.write(REG_FREQ_LOCK_THRESHOLD, FLAG_THRESHOLD[run]);
       env.order(ORDER_ROUND_ROBIN, mask);
       env.wait_cycles(200);
       compared = env.sb.lock_flag_checked;
+      below = env.sb.lock_flag_below;
+      at = env.sb.lock_flag_at;
       for (int k = 0; k < FLAG_CHANNELS; k++) start(flag_channel(k), FLAG_LEAD);
       wait_more_records(mask, FLAG_RECORDS, FLAG_BUDGET, "freq_lock_exact");
       for (int k = 0; k < FLAG_CHANNELS; k++) begin
@@ -506,10 +518,22 @@ class glj_top_freq_tests extends glj_top_load_tests;
               FLAG_CHANNELS * FLAG_RECORDS
               ));
       end
+
+      // Both sides of the flag's edge
+      if (env.sb.lock_flag_below == below || env.sb.lock_flag_at == at) begin
+        error($sformatf(
+              "freq_lock_exact: threshold %0d, %0d records with |F_N| one below it and %0d at it, both needed",
+              FLAG_THRESHOLD[run],
+              env.sb.lock_flag_below - below,
+              env.sb.lock_flag_at - at
+              ));
+      end
+      for (int k = 0; k < FLAG_CHANNELS; k++) begin
+        show_flags(flag_channel(k), from[flag_channel(k)], FLAG_OFFSET[run][k]);
+      end
     end
     check_dropped();
 
-    for (int k = 0; k < FLAG_CHANNELS; k++) show_flags(flag_channel(k), FLAG_OFFSET[k]);
     if (env.sb.lock_flag_set == 0 || env.sb.lock_flag_set == env.sb.lock_flag_checked) begin
       error($sformatf(
             "freq_lock_exact: %0d of %0d compared records with the flag set, both values needed",

@@ -175,10 +175,18 @@ class glj_top_scoreboard;
   int unsigned gain_replaced;
   int unsigned apply_checked;
 
-  // FLL lock flag compared exactly, set, and within 2 of the threshold
+  // FLL lock flag compared exactly, set, and with |F_N| one below or at
+  // the threshold
   int unsigned lock_flag_checked;
   int unsigned lock_flag_set;
-  int unsigned lock_flag_near;
+  int unsigned lock_flag_below;
+  int unsigned lock_flag_at;
+
+  // Record frequency against the regression rounding band while C is zero
+  localparam real BAND_SLACK = 1.0e-3;
+  int unsigned band_checked;
+  real band_low;
+  real band_high;
 
   // Generation of a run that saw an FLL gain or FREQ_LOCK_THRESHOLD
   // change while it ran, -1 for none
@@ -254,7 +262,11 @@ class glj_top_scoreboard;
     acq_matched = 0;
     lock_flag_checked = 0;
     lock_flag_set = 0;
-    lock_flag_near = 0;
+    lock_flag_below = 0;
+    lock_flag_at = 0;
+    band_checked = 0;
+    band_low = 0.0;
+    band_high = 0.0;
     foreach (latency_checked[k]) begin
       latency_checked[k] = 0;
       latency_skipped[k] = 0;
@@ -335,6 +347,9 @@ class glj_top_scoreboard;
       worst_freq = abs_real(real'(got.freq) - exp.freq);
     end
     if (abs_real(real'(got.freq) - exp.freq) > freq_tol) diff = {diff, " frequency"};
+    if (correction_known_zero(got.ch, got.gen) && !in_band(exp, got)) begin
+      diff = {diff, " frequency rounding"};
+    end
 
     // Reference index, one sample either way when the middle chip sits on a sample
     phase_exp = exp.code_phase;
@@ -444,9 +459,40 @@ class glj_top_scoreboard;
         && loop.fll_ki_track == 0;
   endfunction
 
-  // Flag against |F_N| < FREQ_LOCK_THRESHOLD for records of the model's
-  // current run. Records of an ended run are left out, because the run's
-  // settings are no longer held.
+  // A record of the model's current run, with C zero throughout. Records
+  // of an ended run are left out, because the run's settings are no longer
+  // held.
+  function bit correction_known_zero(int ch, int gen);
+    if (gen != int'(model.chan[ch].gen)) return 0;
+    if (loop_write_gen[ch] >= 0 && loop_write_gen[ch] != int'(model.chan[ch].gen)) begin
+      loop_write_gen[ch] = -1;
+    end
+    return loop_write_gen[ch] != gen && correction_zero(ch);
+  endfunction
+
+  // With C zero the model's phases are the design's, so F_rec must lie in
+  // (-1 - e, 1/2 + e] of the model's F · 2^8, e = 2^-32 |F · 2^8|. The
+  // slack covers the double rounding of a 40-bit field.
+  function bit in_band(glj_exp_record exp, glj_top_record got);
+    real residual;
+    real offset;
+    real spread;
+    residual = wrap_freq(exp.freq - real'(model.chan[got.ch].cfg.nco_freq) * REC_FREQ_SCALE);
+    offset = wrap_freq(real'(got.freq) - exp.freq);
+    spread = abs_real(residual) / 4294967296.0 + BAND_SLACK;
+    if (!probing) begin
+      if (band_checked == 0 || offset < band_low) band_low = offset;
+      if (band_checked == 0 || offset > band_high) band_high = offset;
+      band_checked++;
+    end
+    return offset > -1.0 - spread && offset <= 0.5 + spread;
+  endfunction
+
+  static function real wrap_freq(real value);
+    return value - REC_FREQ_WRAP * $floor(value / REC_FREQ_WRAP + 0.5);
+  endfunction
+
+  // Flag against |F_N| < FREQ_LOCK_THRESHOLD
   function void check_lock_flag(glj_top_record got);
     int ch;
     longint error_nco;
@@ -454,11 +500,7 @@ class glj_top_scoreboard;
     longint threshold;
     bit expected;
     ch = got.ch;
-    if (got.gen != int'(model.chan[ch].gen)) return;
-    if (loop_write_gen[ch] >= 0 && loop_write_gen[ch] != int'(model.chan[ch].gen)) begin
-      loop_write_gen[ch] = -1;
-    end
-    if (loop_write_gen[ch] == got.gen || !correction_zero(ch)) return;
+    if (!correction_known_zero(ch, got.gen)) return;
 
     error_nco = nco_error(got.freq, model.chan[ch].cfg.nco_freq);
     magnitude = (error_nco < 0) ? -error_nco : error_nco;
@@ -466,7 +508,8 @@ class glj_top_scoreboard;
     expected = magnitude < threshold;
     lock_flag_checked++;
     if (expected) lock_flag_set++;
-    if (magnitude >= threshold - 2 && magnitude <= threshold + 2) lock_flag_near++;
+    if (magnitude == threshold - 1) lock_flag_below++;
+    if (magnitude == threshold) lock_flag_at++;
     if (got.freq_lock != expected) begin
       fail($sformatf(
            "ch %0d interval %0d: FLL lock flag expected %0d, seen %0d, F_N %0d with CH_NCO_FREQ %0d and FREQ_LOCK_THRESHOLD %0d in %s",
@@ -483,8 +526,12 @@ class glj_top_scoreboard;
   endfunction
 
   function void lock_flag_report(string name);
-    $display("%s: FLL lock flag compared exactly in %0d track records, %0d set, %0d with |F_N| within 2 of the threshold",
-             name, lock_flag_checked, lock_flag_set, lock_flag_near);
+    $display("%s: FLL lock flag compared exactly in %0d track records, %0d set, |F_N| one below the threshold in %0d and at it in %0d",
+             name, lock_flag_checked, lock_flag_set, lock_flag_below, lock_flag_at);
+    if (band_checked > 0) begin
+      $display("%s: frequency within the rounding band in %0d track records, F_rec - F 2^8 from %0.4f to %0.4f",
+               name, band_checked, band_low, band_high);
+    end
   endfunction
 
   // ==========================================================================
