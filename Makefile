@@ -73,7 +73,9 @@ lint:
 # files.f. A fragment appends its test names to TESTS and may set, per test,
 # NAME_TOP, NAME_FILES (.f lists and sources), NAME_FLAGS (Verilator options
 # such as -D and -G), NAME_SEED, NAME_ARGS (plusargs) and NAME_TIMEOUT.
+# A test named in NO_COVERAGE_TESTS is built without coverage.
 TESTS :=
+NO_COVERAGE_TESTS :=
 TEST_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard \
   dv/unit/*/test.mk dv/unit/*/files.f dv/top/test.mk dv/top/files.f \
   dv/top/*/test.mk dv/top/*/files.f))))
@@ -103,8 +105,8 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USER
 COVERAGE ?= 1
 COVERAGE_FLAGS := --coverage-line --coverage-user
 ifeq ($(COVERAGE),1)
-VERILATOR_TEST_FLAGS += $(COVERAGE_FLAGS)
-coverage_args = +verilator+coverage+file+$(TEST_ROOT)/$(1)/coverage.dat
+coverage_flags = $(if $(filter $(1),$(NO_COVERAGE_TESTS)),,$(COVERAGE_FLAGS))
+coverage_args = $(if $(filter $(1),$(NO_COVERAGE_TESTS)),,+verilator+coverage+file+$(TEST_ROOT)/$(1)/coverage.dat)
 endif
 
 test_file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
@@ -113,7 +115,7 @@ test_file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(fil
 define test_command
 rm -f $(TEST_ROOT)/$(1)/coverage.dat; \
 scripts/run_test.sh $(1) $(or $($(1)_TOP),tb_$(1)) $(or $($(1)_SEED),$(TEST_SEED)) \
-  $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)) $(TEST_ROOT)/$(1) -- $(VERILATOR_TEST_FLAGS) \
+  $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)) $(TEST_ROOT)/$(1) -- $(VERILATOR_TEST_FLAGS) $(call coverage_flags,$(1)) \
   $(call test_file_args,$($(1)_FILES)) $($(1)_FLAGS) -- $($(1)_ARGS) $(call coverage_args,$(1))
 endef
 
@@ -144,7 +146,7 @@ COVERAGE_ROOT ?= build/coverage
 # with COVERAGE=1
 coverage:
 	@scripts/coverage.py --tests-root $(TEST_ROOT) --out $(COVERAGE_ROOT) \
-	  --config dv/coverage $(TESTS)
+	  --config dv/coverage $(filter-out $(NO_COVERAGE_TESTS),$(TESTS))
 
 # ============================================================================
 # Elaboration checks

@@ -162,8 +162,9 @@ the variables below for each test.
 -----------------
 
 Each test is built with ``--binary --timing --assert -Wall -Wno-fatal
---x-assign unique --x-initial unique`` and, unless ``COVERAGE=0`` is given,
-with line and cover-property coverage. Tests with the same top and options
+--x-assign unique --x-initial unique`` and, unless ``COVERAGE=0`` is given
+or the test is listed in ``NO_COVERAGE_TESTS``, with line and
+cover-property coverage. Tests with the same top and options
 share one simulator in ``build/test/.builds``, which is rebuilt when an
 option changes or a file in Verilator's dependency list is newer than the
 binary. Each test runs in ``build/test/<test>`` with

@@ -1061,7 +1061,12 @@ property counts (``--coverage-line --coverage-user``) and writes its own
 ``coverage.dat`` next to its result. ``make coverage`` merges the files of the
 last run with ``verilator_coverage`` and counts the design files under
 ``rtl/``, so no test is built or run a second time. ``COVERAGE=0`` builds the
-tests without coverage, for runs that do not need it.
+tests without coverage, for runs that do not need it. The two top-level tests
+with the register file and SRAM models, ``top_freq_lock_exact_macros`` and
+``top_acq_timeout_max_macros``, are built without coverage in every run and
+are not merged, because the compiler takes over 20 minutes on one file of
+that build with coverage. Their RTL is covered by the same tests without the
+models, and the models by the unit tests with ``GLJ_MACROS``.
 
 6.1 Figures
 -----------

@@ -123,8 +123,11 @@ top_freq_lock_exact_open_ARGS := +test=freq_lock_exact +cycles=6000000
 top_freq_lock_exact_open_SEED := 1
 top_freq_lock_exact_open_TIMEOUT := 1800
 
-# Both with the register file and SRAM models (GLJ_MACROS)
+# Both with the register file and SRAM models (GLJ_MACROS). Built with
+# coverage, glj_top with these models takes the compiler over 20 minutes,
+# so they run without it.
 TESTS += top_freq_lock_exact_macros top_acq_timeout_max_macros
+NO_COVERAGE_TESTS += top_freq_lock_exact_macros top_acq_timeout_max_macros
 top_freq_lock_exact_macros_TOP := tb_top
 top_freq_lock_exact_macros_FILES := $(TOP_TB_FILES)
 top_freq_lock_exact_macros_FLAGS := -DGLJ_MACROS -f rtl/macros/macros.f
