@@ -122,7 +122,7 @@ listed in the following tables.
 | Target | Content |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both shipped builds and the common cells, with and without macro mapping |
-| `make test` | Unit and top-level tests on fixed seeds, assertions on, random initial state, with line and cover-property coverage |
+| `make test` | Unit and top-level tests on fixed seeds, assertions on, random initial state, with line and cover-property coverage (but for the two macro-model top-level tests) |
 | `make coverage` | Merge of the coverage of `make test`, lines and branches per unit and the test plan's cover points |
 | `make elab` | Yosys checks for latches, loops, undriven and multiply driven nets, both builds with and without macros |
 | `make chan-state` | Flip-flop state per channel in both builds, against the reset state table of the interface specification, section 1 |
